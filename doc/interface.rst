@@ -1,0 +1,192 @@
+Interface specification
+=======================
+
+Ukiah-UFD takes stabilizer rounds on an AXI4-Stream input, decodes them as described in :doc:`decoding`, and returns one record per committed round and the two Pauli frames at the end of each experiment on an AXI4-Stream output. Software configures and watches the block over APB4. Everything runs on one clock with one synchronous reset.
+
+Ports
+-----
+
+=================  =====  =====  ====================================================
+Port               Dir    Width  Function
+=================  =====  =====  ====================================================
+clk                in     1      64 MHz clock
+rst_n              in     1      synchronous reset, active low
+s_axis_tdata       in     32     stabilizer outcomes, four beats per round
+s_axis_tvalid      in     1
+s_axis_tready      out    1
+s_axis_tlast       in     1      last beat of a round
+s_axis_tuser       in     2      bit 0 first round, bit 1 final round
+m_axis_tdata       out    32     round records and trailer
+m_axis_tvalid      out    1
+m_axis_tready      in     1
+m_axis_tlast       out    1      last beat of an experiment's trailer
+m_axis_tuser       out    1      0 for a round record, 1 for a trailer beat
+psel               in     1      APB4 slave
+penable            in     1
+pwrite             in     1
+paddr              in     8      byte address, bits 1:0 ignored
+pwdata             in     32
+pstrb              in     4
+pprot              in     3      ignored
+prdata             out    32
+pready             out    1
+pslverr            out    1
+irq                out    1      level interrupt
+=================  =====  =====  ====================================================
+
+Both streams follow the AXI4-Stream handshake: a beat moves in a cycle where TVALID and TREADY are both high, and a source holds TDATA, TLAST and TUSER stable while TVALID is high and TREADY is low.
+
+Input stream
+------------
+
+A round is four beats, with TLAST on the fourth.
+
+====  ===========  ========================================
+Beat  Bits         Contents
+====  ===========  ========================================
+0     31:0         X detectors 0 to 31 (bit ``s`` is detector ``s``)
+1     27:0         X detectors 32 to 59 (bit ``s - 32``)
+2     31:0         Z detectors 0 to 31
+3     27:0         Z detectors 32 to 59
+====  ===========  ========================================
+
+Bits 31:28 of beats 1 and 3 are ignored. The values are the stabilizer outcomes ``S(r)``. The block forms the detection events itself.
+
+TUSER bit 0 marks the first round of an experiment and bit 1 its final round (the perfect round computed from the data-qubit readout). The marks of a round are the OR of TUSER over its beats, so a source may drive them on every beat or on one. A round may carry both marks, which makes a one-round experiment.
+
+``s_axis_tready`` is high whenever the window store has room. It goes low only when the store is full (64 rounds held, or 8 windows waiting to be decoded), while ingest writes a round that it creates itself (below), and during reset. At the rate of one round per microsecond with the default weights, the store does not fill.
+
+Experiments
+~~~~~~~~~~~
+
+Ingest keeps an experiment open from a round with the first mark to a round with the final mark. Rounds of an open experiment are numbered from 0 and stored.
+
+============================================  ===============================================
+Event                                         Behavior
+============================================  ===============================================
+Round with the first mark, no experiment      opens an experiment; the round is round 0
+open
+Round without marks, experiment open          stored as the next round
+Round with the final mark, experiment open    stored as the final round; the experiment closes
+Round without the first mark, no experiment   dropped, sequence flag
+open
+Round with the first mark, experiment open    sequence flag; the open experiment is closed with
+                                              a made-up final round, then the round opens a new
+                                              experiment as round 0
+============================================  ===============================================
+
+A made-up final round repeats the previous outcomes (its detection events are all 0), takes the next round number and ends the experiment's last window. Its experiment's trailer is marked (lost final round, plus the flag that caused it).
+
+Framing errors
+~~~~~~~~~~~~~~
+
+A round is well formed when TLAST is low on its first three beats and high on its fourth.
+
+* TLAST on beat 0, 1 or 2: the beats so far are dropped and the next beat starts a new round.
+* No TLAST on beat 3: the round is dropped, and every beat up to and including the next beat with TLAST is discarded. The beat after that starts a new round.
+
+Each case sets the framing flag and marks the open experiment, if any, as framing-damaged. Ingest still acts on the marks of dropped rounds and discarded beats, so that a lost TLAST never merges two experiments:
+
+* a final mark closes the open experiment with a made-up final round;
+* a first mark closes the open experiment the same way, then opens a new experiment marked as framing-damaged, whose next stored round is its round 0 with ``S(-1) = 0``.
+
+When both marks are seen, the first mark is handled before the final mark.
+
+Output stream
+-------------
+
+Each decoded window sends one record per committed round in round order, 11 for a normal window and every round of the last window. After the last window of an experiment come nine trailer beats.
+
+Round record (``m_axis_tuser = 0``, ``m_axis_tlast = 0``):
+
+=======  ===================================================================
+Bits     Field
+=======  ===================================================================
+15:0     round number within the experiment (modulo 65536)
+16       X flip: the X-basis corrections of this round flip the logical outcome
+17       Z flip
+18       error: a basis of this window was aborted (its flips are 0)
+31:19    0
+=======  ===================================================================
+
+Trailer (``m_axis_tuser = 1``):
+
+=====  =================================================================================
+Beat   Contents
+=====  =================================================================================
+0-3    X frame, qubits 0 to 31, 32 to 63, 64 to 95 and 96 to 120 (bits 31:25 of beat 3 are 0)
+4-7    Z frame, in the same layout
+8      bits 15:0 rounds in the experiment, bit 16 capacity abort, bit 17 framing,
+       bit 18 sequence, bit 19 lost final round, bits 31:20 0; ``m_axis_tlast = 1``
+=====  =================================================================================
+
+The frames are the XOR of every committed correction of the experiment, by qubit. A qubit's bit is 1 when the decoder applied a correction to it an odd number of times. The logical flip of an experiment is the XOR of its records' flip bits, which equals the frame's parity on the logical support.
+
+When ``m_axis_tready`` is low, records wait, then finished windows wait in a two-window buffer, then decoding stops, and the rounds that keep arriving fill the window store until ``s_axis_tready`` drops. No record is lost or reordered.
+
+Registers
+---------
+
+All registers are 32 bits. Reads of unused bits return 0. PREADY is high in every cycle out of reset, so each access takes the two APB cycles. An address outside the map answers with PSLVERR, reads 0 and changes nothing. A write updates only the byte lanes whose PSTRB bit is set.
+
+======  =============  ====  ========================================================
+Offset  Name           Type  Fields
+======  =============  ====  ========================================================
+0x00    ID             RO    0x5546_0B01
+0x04    CTRL           RW    1:0 W_SPACE (reset 2), 3:2 W_TIME (reset 2),
+                             5:4 W_BOUND (reset 2), 8 PRED_EN (reset 1)
+0x08    STATUS         RO    0 busy, 1 experiment open, 14:8 backlog in rounds,
+                             19:16 windows waiting
+0x0C    ERR_FLAGS      W1C   0 overflow, 1 framing, 2 sequence, 3 capacity
+0x10    ERR_ENABLE     RW    one interrupt enable per ERR_FLAGS bit (reset 0)
+0x14    BACKLOG_HWM    RC    6:0 highest backlog in rounds
+0x18    LATENCY_HWM    RC    15:0 longest window latency in cycles
+0x1C    LATENCY_LAST   RO    15:0 latency of the most recent window
+0x20    ROUNDS         RC    rounds stored
+0x24    WINDOWS        RC    windows handed to the output
+0x28    OVERFLOWS      RC    cycles with a beat waiting and the store full
+0x2C    FRAMING_ERRS   RC    framing errors
+0x30    SEQUENCE_ERRS  RC    sequence errors
+0x34    CAPACITY_ERRS  RC    aborted basis decodes
+======  =============  ====  ========================================================
+
+RC registers are cleared by a write of any value (PSTRB is ignored for them). A high-water mark is cleared to the current value of its source. Counters are 32 bits and wrap.
+
+The CTRL fields are sampled when a window starts and hold for both of its bases, so a write during a decode takes effect at the next window. The reference model follows the same rule.
+
+Busy is high while a window is decoding or waiting. Window latency runs from the cycle the round that makes a window ready is stored to the cycle the window is handed to the output buffer.
+
+``irq`` is high while any ERR_FLAGS bit and its ERR_ENABLE bit are both set. It follows the registers one cycle later.
+
+A C header for the map is ``sw/ufd_regs.h``.
+
+Errors
+------
+
+==================================  ===========================================================
+Case                                Behavior
+==================================  ===========================================================
+Window store full                   ``s_axis_tready`` low, no beat lost, overflow flag
+TLAST early or missing              round dropped, framing flag, experiment marked (see above)
+Round outside an experiment, or a   sequence flag (see above)
+first mark inside one
+Fusion queue full, step 63 without  capacity flag; that basis is aborted as in :doc:`decoding`,
+the end of growth, tree walk over   the window's records carry the error bit, the trailer its
+2047 reads                          capacity bit
+Output stalled                      decoding waits behind the output buffer, then the input
+                                    stalls
+==================================  ===========================================================
+
+A flag set by an event and cleared by a write in the same cycle stays set. A counter written in the cycle of an event reads 1 afterwards.
+
+Ordering
+--------
+
+* Windows are decoded and their records sent strictly in order. Each committed round appears once per experiment, in order.
+* A new experiment's first window waits until the previous experiment's trailer has been sent, because the frames are cleared when it starts. Frames and carries are also cleared by reset.
+* The input and output streams and the APB port are independent. An APB access never stalls a stream.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low. Reset returns every unit to idle, empties the window store, closes any open experiment without a trailer, drops any records not yet sent, clears the frames, carries and error flags, and sets every register to its reset value. Memories are not cleared, and no result depends on their contents. Each port accepts a transfer in the first cycle after ``rst_n`` rises.
