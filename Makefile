@@ -24,7 +24,7 @@ lint:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)

@@ -1,0 +1,27 @@
+# OpenROAD flow configuration of ufd_top on IHP SG13G2; UFD_ROOT is the repository
+export DESIGN_NAME = ufd_top
+export DESIGN_NICKNAME = ufd
+export PLATFORM = ihp-sg13g2
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export VERILOG_FILES = $(addprefix $(UFD_ROOT)/,$(shell grep -v '^\s*$$' $(UFD_ROOT)/rtl/ufd.f))
+export SDC_FILE = $(UFD_ROOT)/syn/constraint.sdc
+
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist \
+              RM_IHPSG13_1P_512x16_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist \
+              RM_IHPSG13_1P_256x16_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export CORNERS = slow fast
+
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 0.2
+export MACRO_PLACE_HALO = 20 20
