@@ -41,6 +41,7 @@ $(MODEL_LIB): $(MODEL_C) $(wildcard dv/model/*.h)
 # One testbench folder under dv/, built as its own Verilator binary with top module tb
 $(BUILD)/%/Vtb: $(MODEL_LIB) FORCE
 	mkdir -p $(BUILD)/$*
+	rm -f $(BUILD)/$*/Vtb
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/$* -o Vtb --top-module tb \
 	  -f dv/$*/files.f $(wildcard dv/$*/*.cpp) -LDFLAGS $(CURDIR)/$(MODEL_LIB) -LDFLAGS -lm \
 	  > $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
@@ -52,3 +53,22 @@ clean:
 
 format:
 	verible-verilog-format --flagfile verible.flags --inplace $$(cat $(RTL_F) $(SVA_F) | grep -v graph_pkg)
+
+# Synthesis and slow-corner timing of the whole block on IHP SG13G2
+FLOW_HOME   ?= /opt/orfs/flow
+PDK_ROOT    ?= /opt/pdk
+SYNTH_DIR   := $(BUILD)/synth
+SYNTH_OUT   := $(SYNTH_DIR)/results/ihp-sg13g2/ufd/base
+SRAM_SLOW   := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/,$(addsuffix _slow_1p08V_125C.lib,\
+               RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist RM_IHPSG13_1P_512x16_c2_bm_bist \
+               RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist))
+
+synth:
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && TMPDIR=/tmp TERM=xterm UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) synth \
+	  > $(CURDIR)/$(SYNTH_DIR)/flow.log 2>&1 || { tail -30 $(CURDIR)/$(SYNTH_DIR)/flow.log; exit 1; }
+	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(SYNTH_OUT)/1_synth.v UFD_SRAM_SLOW_LIBS="$(SRAM_SLOW)" \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.rpt 2>&1
+	python3 syn/synth_report.py --stat $(SYNTH_DIR)/reports/ihp-sg13g2/ufd/base/synth_stat.txt \
+	  --timing $(SYNTH_DIR)/timing.rpt

@@ -32,8 +32,12 @@ void ufd_model_set_cfg(int weight_space, int weight_time, int weight_bound, int 
 
 /* Single-basis decode for unit tests: load the defect rows, then decode and read the trace */
 void ufd_model_load_layer(int layer, const uint32_t *row_lo_hi); /* DPI: input bit [63:0] row */
-int ufd_model_decode_basis(int basis, int layers, int open_top); /* 0 done, 1 aborted */
+int ufd_model_decode_basis(int basis, int layers, int open_top); /* 0 done, 1 aborted, -1 bad call */
 int ufd_model_trace_next(int *kind, int *vertex, int *dir, int *arg); /* 0 once the trace is over */
+
+/* Commit of the last single-basis decode: DPI output bit [120:0] frame, [21:0] flips, [59:0] carry.
+   All zero after an abort, as the block commits nothing then */
+void ufd_model_basis_commit(int normal_window, uint32_t *frame, uint32_t *flips, uint32_t *carry);
 
 /* Transaction-level model of the whole block */
 void ufd_model_reset(void);
@@ -48,6 +52,9 @@ int ufd_noise_logical(int basis); /* parity of the data errors on the basis's lo
 
 /* Global Union-Find decoder over the generated experiment: its predicted logical flip per basis */
 int ufd_global_decode(int basis);
+
+/* Self-tests of the model by name; prints each failure and returns their count */
+int ufd_model_selftest(const char *name, int seed);
 
 #ifdef __cplusplus
 }
