@@ -1,0 +1,418 @@
+// Keeps the spanning forest rooted so that peeling needs no second pass. Every tree hangs from
+// one vertex, and the tree table holds each vertex's direction toward its parent. For each
+// applied fusion we re-root the losing side at its end of the edge and hang it across the edge,
+// and when the union pairs two odd ends we send the tree path between the two hanging points to
+// commit. Seed and attach writes wait in a short FIFO that owns the table port.
+module ufd_peel
+  import ufd_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+          ufd_ctrl_if.peel     ctrl,
+          ufd_seed_if.peel     seed_in,
+          ufd_attach_if.peel   attach_in,
+          ufd_union_if.sink    union_in,
+          ufd_toggle_if.source toggle_out
+);
+
+  localparam int unsigned WRITE_FIFO_DEPTH = 4;
+  localparam int unsigned UNION_FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_PTR_W = 2;
+  localparam int unsigned FIFO_COUNT_W = 3;
+  localparam int unsigned TREE_ADDR_W = $clog2(TREE_TABLE_DEPTH);
+  localparam int unsigned FIELD_W = TREE_WORD_W / 2;
+  localparam logic [TREE_WORD_W-1:0] EVEN_FIELD = TREE_WORD_W'(3'b111);
+  localparam logic [TREE_WORD_W-1:0] ODD_FIELD = EVEN_FIELD << FIELD_W;
+
+  typedef struct packed {
+    vertex_t vertex;
+    dir_e    dir;
+  } tree_write_t;
+
+  // What a union will do, worked out when it is accepted
+  typedef struct packed {
+    edge_ref_t fusion;
+    logic      toggling;
+    logic      keep_walk;
+    vertex_t   keep_vertex;
+    logic      reroot_walk;
+    vertex_t   reroot_vertex;
+    dir_e      reroot_dir;
+  } union_entry_t;
+
+  typedef enum logic [2:0] {
+    PEEL_IDLE,
+    PEEL_READ,
+    PEEL_WAIT,
+    PEEL_STEP,
+    PEEL_OVERFLOW
+  } peel_state_e;
+
+  // The keeping side is only read for toggles, the other side is rewritten
+  typedef enum logic {
+    WALK_KEEP,
+    WALK_REROOT
+  } walk_side_e;
+
+  peel_state_e state;
+  logic walking;
+  walk_side_e walk_side;
+  vertex_t walk_vertex;
+  dir_e walk_new_dir;
+  logic [WALK_W-1:0] walk_reads;
+  logic toggling;
+  logic reroot_walk;
+  vertex_t reroot_vertex;
+  dir_e reroot_dir;
+
+  logic pending_valid;
+  vertex_t pending_vertex;
+  dir_e pending_dir;
+
+  logic [1:0][2:0] table_fields;
+  logic toggle_valid;
+  edge_ref_t toggle_edge;
+
+  // Seed and attach FIFO
+  tree_write_t write_fifo[WRITE_FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] write_head;
+  logic [FIFO_PTR_W-1:0] write_tail;
+  logic [FIFO_COUNT_W-1:0] write_count;
+  logic write_fifo_empty;
+  logic write_fifo_full;
+  logic write_push;
+  tree_write_t write_entry;
+
+  assign write_fifo_empty = write_count == '0;
+  assign write_fifo_full = write_count == FIFO_COUNT_W'(WRITE_FIFO_DEPTH);
+
+  // One push per cycle. An attach waits behind a seed, which costs nothing because seeds and
+  // attaches come in different phases.
+  assign seed_in.peel_ready = !write_fifo_full;
+  assign attach_in.peel_ready = !write_fifo_full && !seed_in.valid;
+
+  assign write_push = seed_in.fire || attach_in.fire;
+
+  always_comb begin
+    write_entry = '{vertex: attach_in.vertex, dir: attach_in.tree_dir};
+    if (seed_in.fire) begin
+      write_entry = '{vertex: seed_in.vertex, dir: DIR_NONE};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_push) begin
+      write_fifo[write_tail] <= write_entry;
+    end
+  end
+
+  // The head is written in every cycle the FIFO holds an entry
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.basis_abort) begin
+      write_head  <= '0;
+      write_tail  <= '0;
+      write_count <= '0;
+    end else begin
+      if (write_push) begin
+        write_tail <= write_tail + 1'b1;
+      end
+      if (!write_fifo_empty) begin
+        write_head <= write_head + 1'b1;
+      end
+      write_count <= write_count + FIFO_COUNT_W'(write_push) - FIFO_COUNT_W'(!write_fifo_empty);
+    end
+  end
+
+  // Union FIFO
+  union_entry_t union_fifo[UNION_FIFO_DEPTH];
+  logic [FIFO_PTR_W-1:0] union_head;
+  logic [FIFO_PTR_W-1:0] union_tail;
+  logic [FIFO_COUNT_W-1:0] union_count;
+  logic union_fifo_empty;
+  logic union_push;
+  logic union_pop;
+
+  assign union_fifo_empty = union_count == '0;
+  assign union_in.ready = union_count != FIFO_COUNT_W'(UNION_FIFO_DEPTH);
+  assign union_push = union_in.valid && union_in.ready;
+  assign union_pop = (state == PEEL_IDLE) && !union_fifo_empty;
+
+  // Sides of an arriving union. The side holding B keeps its hanging point, else the only odd
+  // side, else the near side. The other side is re-rooted at its end of the edge.
+  vertex_t near_vertex;
+  vertex_t far_vertex;
+  dir_e fusion_dir;
+  logic keep_far;
+  logic union_toggling;
+  vertex_t keep_vertex;
+  vertex_t reroot_start;
+
+  assign near_vertex = union_in.fusion.vertex;
+  assign fusion_dir = union_in.fusion.dir;
+  assign far_vertex = edge_far_end(ctrl.ctx.basis, near_vertex, fusion_dir, ctrl.ctx.layers);
+
+  assign keep_far = !union_in.near_boundary &&
+      (union_in.far_boundary || (union_in.far_parity && !union_in.near_parity));
+  assign union_toggling = (union_in.near_parity || union_in.near_boundary) &&
+      (union_in.far_parity || union_in.far_boundary);
+  assign keep_vertex = keep_far ? far_vertex : near_vertex;
+  assign reroot_start = keep_far ? near_vertex : far_vertex;
+
+  always_ff @(posedge clk) begin
+    if (union_push) begin
+      union_fifo[union_tail] <= '{
+          fusion: union_in.fusion,
+          toggling: union_toggling,
+          keep_walk: union_toggling && (keep_vertex != BOUNDARY_VERTEX),
+          keep_vertex: keep_vertex,
+          reroot_walk: reroot_start != BOUNDARY_VERTEX,
+          reroot_vertex: reroot_start,
+          reroot_dir: keep_far ? fusion_dir : opposite_dir(fusion_dir)
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.basis_abort) begin
+      union_head  <= '0;
+      union_tail  <= '0;
+      union_count <= '0;
+    end else begin
+      if (union_push) begin
+        union_tail <= union_tail + 1'b1;
+      end
+      if (union_pop) begin
+        union_head <= union_head + 1'b1;
+      end
+      union_count <= union_count + FIFO_COUNT_W'(union_push) - FIFO_COUNT_W'(union_pop);
+    end
+  end
+
+  union_entry_t head_union;
+  logic head_walk;
+
+  assign head_union = union_fifo[union_head];
+  assign head_walk  = head_union.keep_walk || head_union.reroot_walk;
+
+  // Walk step from the registered table word
+  dir_e old_dir;
+  logic has_parent;
+  vertex_t parent_vertex;
+  logic walk_stop;
+
+  assign old_dir = dir_e'(table_fields[walk_vertex.det[0]]);
+
+  assign has_parent = (old_dir != DIR_NONE) && (old_dir <= DIR_UP);
+  assign parent_vertex = edge_far_end(ctrl.ctx.basis, walk_vertex, old_dir, ctrl.ctx.layers);
+  assign walk_stop = !has_parent || (parent_vertex == BOUNDARY_VERTEX);
+
+  // Table port requests
+  logic walk_write_request;
+  vertex_t walk_write_vertex;
+  dir_e walk_write_dir;
+  logic read_wanted;
+  logic read_at_limit;
+  logic walk_read_request;
+  vertex_t walk_read_vertex;
+  logic walk_write_grant;
+  logic walk_read_grant;
+
+  assign walk_write_request = pending_valid || ((state == PEEL_WAIT) && (walk_side == WALK_REROOT));
+  assign walk_write_vertex = pending_valid ? pending_vertex : walk_vertex;
+  assign walk_write_dir = pending_valid ? pending_dir : walk_new_dir;
+
+  // A walk starts from the union FIFO head, or from the re-root end once the keeping side is done
+  logic next_walk;
+  logic walk_begin;
+
+  assign next_walk  = (state == PEEL_STEP) && walk_stop && (walk_side == WALK_KEEP) && reroot_walk;
+  assign walk_begin = union_pop || next_walk;
+
+  always_comb begin
+    read_wanted = 1'b0;
+    walk_read_vertex = walk_vertex;
+    unique case (state)
+      PEEL_IDLE: begin
+        read_wanted = union_pop && head_walk;
+        walk_read_vertex = head_union.keep_walk ? head_union.keep_vertex : head_union.reroot_vertex;
+      end
+      PEEL_READ: read_wanted = 1'b1;
+      PEEL_STEP: begin
+        read_wanted = !walk_stop || next_walk;
+        walk_read_vertex = walk_stop ? reroot_vertex : parent_vertex;
+      end
+      PEEL_WAIT, PEEL_OVERFLOW: ;
+    endcase
+  end
+
+  assign read_at_limit = !walk_begin && (walk_reads == WALK_W'(WALK_LIMIT));
+  assign walk_read_request = read_wanted && !read_at_limit;
+
+  assign walk_write_grant = write_fifo_empty && walk_write_request;
+  assign walk_read_grant = write_fifo_empty && !walk_write_request && walk_read_request;
+
+  // Tree table port, seeds and attaches first
+  logic table_en;
+  logic table_we;
+  vertex_t table_vertex;
+  dir_e table_dir;
+  logic [TREE_WORD_W-1:0] table_wdata;
+  logic [TREE_WORD_W-1:0] table_wmask;
+  // The top bit of each four-bit field is spare
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TREE_WORD_W-1:0] table_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    table_en = 1'b0;
+    table_we = 1'b0;
+    table_vertex = walk_read_vertex;
+    table_dir = walk_write_dir;
+    if (!write_fifo_empty) begin
+      table_en = 1'b1;
+      table_we = 1'b1;
+      table_vertex = write_fifo[write_head].vertex;
+      table_dir = write_fifo[write_head].dir;
+    end else if (walk_write_grant) begin
+      table_en = 1'b1;
+      table_we = 1'b1;
+      table_vertex = walk_write_vertex;
+    end else if (walk_read_grant) begin
+      table_en = 1'b1;
+    end
+  end
+
+  assign table_wdata = {2{FIELD_W'(table_dir)}};
+  assign table_wmask = table_vertex.det[0] ? ODD_FIELD : EVEN_FIELD;
+
+  ufd_sram_sp #(
+      .DEPTH(TREE_TABLE_DEPTH),
+      .WIDTH(TREE_WORD_W)
+  ) u_tree_table (
+      .clk  (clk),
+      .en   (table_en),
+      .we   (table_we),
+      .addr (TREE_ADDR_W'(table_vertex >> 1)),
+      .wdata(table_wdata),
+      .wmask(table_wmask),
+      .rdata(table_rdata)
+  );
+
+  // Register the macro output before decoding it
+  always_ff @(posedge clk) begin
+    if (state == PEEL_WAIT) begin
+      table_fields <= {table_rdata[FIELD_W+2:FIELD_W], table_rdata[2:0]};
+    end
+  end
+
+  // Pending walk write
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.basis_abort) begin
+      pending_valid <= 1'b0;
+    end else if (walk_write_grant) begin
+      pending_valid <= 1'b0;
+    end else if (walk_write_request) begin
+      pending_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_write_request && !walk_write_grant && !pending_valid) begin
+      pending_vertex <= walk_vertex;
+      pending_dir <= walk_new_dir;
+    end
+  end
+
+  // Walk sequencer
+  peel_state_e read_state;
+
+  always_comb begin
+    if (read_at_limit) begin
+      read_state = PEEL_OVERFLOW;
+    end else if (walk_read_grant) begin
+      read_state = PEEL_WAIT;
+    end else begin
+      read_state = PEEL_READ;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.basis_abort) begin
+      state <= PEEL_IDLE;
+    end else begin
+      unique case (state)
+        PEEL_IDLE: begin
+          if (read_wanted) begin
+            state <= read_state;
+          end
+        end
+
+        PEEL_READ: state <= read_state;
+
+        PEEL_WAIT: state <= PEEL_STEP;
+
+        PEEL_STEP: state <= read_wanted ? read_state : PEEL_IDLE;
+
+        PEEL_OVERFLOW: state <= PEEL_OVERFLOW;
+      endcase
+    end
+  end
+
+  // Walk position, new directions and the read count of the current walk
+  always_ff @(posedge clk) begin
+    walk_reads <= (walk_begin ? '0 : walk_reads) + WALK_W'(walk_read_grant);
+
+    if (union_pop) begin
+      toggling <= head_union.toggling;
+      reroot_walk <= head_union.reroot_walk;
+      reroot_vertex <= head_union.reroot_vertex;
+      reroot_dir <= head_union.reroot_dir;
+      if (head_union.keep_walk) begin
+        walk_side   <= WALK_KEEP;
+        walk_vertex <= head_union.keep_vertex;
+      end else begin
+        walk_side <= WALK_REROOT;
+        walk_vertex <= head_union.reroot_vertex;
+        walk_new_dir <= head_union.reroot_dir;
+      end
+    end
+
+    if (state == PEEL_STEP) begin
+      if (!walk_stop) begin
+        walk_vertex  <= parent_vertex;
+        walk_new_dir <= opposite_dir(old_dir);
+      end else if (next_walk) begin
+        walk_side <= WALK_REROOT;
+        walk_vertex <= reroot_vertex;
+        walk_new_dir <= reroot_dir;
+      end
+    end
+  end
+
+  // Toggles, the fusion edge first and then one per walk step
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.basis_abort) begin
+      toggle_valid <= 1'b0;
+    end else begin
+      toggle_valid <= (union_pop && head_union.toggling) ||
+          ((state == PEEL_STEP) && toggling && has_parent);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == PEEL_IDLE) begin
+      toggle_edge <= head_union.fusion;
+    end else begin
+      toggle_edge <= '{vertex: walk_vertex, dir: old_dir};
+    end
+  end
+
+  assign toggle_out.valid = toggle_valid;
+  assign toggle_out.edge_ref = toggle_edge;
+
+  assign ctrl.walk_overflow = state == PEEL_OVERFLOW;
+  assign walking = state != PEEL_IDLE;
+  assign ctrl.peel_idle = !walking && union_fifo_empty && write_fifo_empty &&
+      !pending_valid && !toggle_valid && !union_in.valid;
+
+endmodule
