@@ -24,7 +24,7 @@ lint:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	PDK_ROOT=$(PDK_ROOT) $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)
@@ -68,7 +68,7 @@ synth:
 	cd $(SYNTH_DIR) && TMPDIR=/tmp TERM=xterm UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) synth \
 	  > $(CURDIR)/$(SYNTH_DIR)/flow.log 2>&1 || { tail -30 $(CURDIR)/$(SYNTH_DIR)/flow.log; exit 1; }
-	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(SYNTH_OUT)/1_synth.v UFD_SRAM_SLOW_LIBS="$(SRAM_SLOW)" \
+	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(SYNTH_OUT)/1_2_yosys.v UFD_SRAM_SLOW_LIBS="$(SRAM_SLOW)" \
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.rpt 2>&1
 	python3 syn/synth_report.py --stat $(SYNTH_DIR)/reports/ihp-sg13g2/ufd/base/synth_stat.txt \
 	  --timing $(SYNTH_DIR)/timing.rpt

@@ -4,7 +4,7 @@ export DESIGN_NICKNAME = ufd
 export PLATFORM = ihp-sg13g2
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+export ABC_AREA = 1
 export SYNTH_HIERARCHICAL = 0
 export VERILOG_FILES = $(addprefix $(UFD_ROOT)/,$(shell grep -v '^\s*$$' $(UFD_ROOT)/rtl/ufd.f))
 export SDC_FILE = $(UFD_ROOT)/syn/constraint.sdc
@@ -19,9 +19,11 @@ export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export MACRO_PLACE_HALO = 20 20
+export SYNTH_INSBUF = 0

@@ -10,7 +10,7 @@ read_sdc $::env(UFD_ROOT)/syn/constraint.sdc
 
 report_checks -path_delay max -group_path_count 10 -digits 3
 report_checks -path_delay min -group_path_count 3 -digits 3
-puts "worst setup slack [format %.3f [sta::worst_slack_cmd max]]"
-puts "worst hold slack [format %.3f [sta::worst_slack_cmd min]]"
-puts "total negative setup slack [format %.3f [sta::total_negative_slack_cmd max]]"
+report_worst_slack -max -digits 3
+report_worst_slack -min -digits 3
+report_tns -digits 3
 exit
