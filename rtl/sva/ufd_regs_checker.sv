@@ -1,0 +1,80 @@
+// APB4 protocol and error-flag rules of the register block
+module ufd_regs_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [ 7:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        irq,
+    input logic [ 3:0] flag_events,
+    input logic [ 3:0] err_flags,
+    input logic [ 3:0] err_enable
+);
+
+  logic        setup;
+  logic [44:0] request;
+  logic [ 3:0] events_q;
+  logic        irq_expected;
+  logic        was_running;
+
+  assign setup   = psel && !penable;
+  assign request = {paddr, pwrite, pwdata, pstrb};
+
+  // Last cycle's events and interrupt condition
+  always_ff @(posedge clk) begin
+    events_q     <= rst_n ? flag_events : '0;
+    irq_expected <= |(err_flags & err_enable);
+    was_running  <= rst_n;
+  end
+
+  // Requester side
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+  a_access_follows_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
+  a_setup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
+
+  // Completer side
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !irq);
+  a_zero_wait :
+  assert property (@(posedge clk) rst_n |-> pready);
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr && !pwrite |-> prdata == '0);
+  a_idle_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> prdata == '0);
+
+  // Flags and interrupt
+  a_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_flags & events_q) == events_q);
+  a_irq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) was_running |-> irq == irq_expected);
+
+endmodule
+
+bind ufd_regs ufd_regs_checker u_regs_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .prdata     (prdata),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .irq        (irq),
+    .flag_events(flag_events),
+    .err_flags  (err_flags),
+    .err_enable (err_enable)
+);

@@ -1,0 +1,233 @@
+// APB4 register block with zero wait states and side-effect-free reads
+module ufd_regs
+  import ufd_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 psel,
+    input  logic                 penable,
+    input  logic                 pwrite,
+    input  logic [          7:0] paddr,
+    input  logic [         31:0] pwdata,
+    input  logic [          3:0] pstrb,
+    input  logic [          2:0] pprot,
+    output logic [         31:0] prdata,
+    output logic                 pready,
+    output logic                 pslverr,
+    output logic                 irq,
+    output cfg_t                 cfg,
+    input  logic                 busy,
+    input  logic                 experiment_open,
+    input  logic [BACKLOG_W-1:0] backlog,
+    input  logic [          3:0] windows_waiting,
+    input  logic                 round_event,
+    input  logic                 window_event,
+    input  logic [         15:0] window_latency,
+    input  logic                 overflow_event,
+    input  logic                 framing_event,
+    input  logic                 sequence_event,
+    input  logic                 capacity_event
+);
+
+  localparam int unsigned WORD_ADDR_W = 6;
+  localparam int unsigned FLAG_COUNT = 4;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned LATENCY_W = 16;
+
+  localparam logic [31:0] ID_VALUE = 32'h5546_0B01;
+
+  // Word addresses (byte offset / 4)
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ID = 6'h00;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CTRL = 6'h01;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STATUS = 6'h02;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ERR_FLAGS = 6'h03;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ERR_ENABLE = 6'h04;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_BACKLOG_HWM = 6'h05;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LATENCY_HWM = 6'h06;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LATENCY_LAST = 6'h07;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ROUNDS = 6'h08;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_WINDOWS = 6'h09;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_OVERFLOWS = 6'h0A;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_FRAMING_ERRS = 6'h0B;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SEQUENCE_ERRS = 6'h0C;
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CAPACITY_ERRS = 6'h0D;
+
+  // CTRL reset values
+  localparam logic [1:0] WEIGHT_RESET = 2'd2;
+  localparam logic PREDECODER_RESET = 1'b1;
+
+  // Counter slots, in register order from ROUNDS
+  localparam int unsigned COUNT_ROUNDS = 0;
+  localparam int unsigned COUNT_WINDOWS = 1;
+  localparam int unsigned COUNT_OVERFLOWS = 2;
+  localparam int unsigned COUNT_FRAMING = 3;
+  localparam int unsigned COUNT_SEQUENCE = 4;
+  localparam int unsigned COUNT_CAPACITY = 5;
+  localparam int unsigned COUNTERS = 6;
+
+  logic [WORD_ADDR_W-1:0] word_addr;
+  logic                   access;
+  logic                   mapped;
+  logic                   write;
+  logic [ FLAG_COUNT-1:0] flag_events;
+  logic [ FLAG_COUNT-1:0] flag_clear;
+  logic [ FLAG_COUNT-1:0] err_flags;
+  logic [ FLAG_COUNT-1:0] err_enable;
+  logic [  BACKLOG_W-1:0] backlog_hwm;
+  logic [  LATENCY_W-1:0] latency_hwm;
+  logic [  LATENCY_W-1:0] latency_last;
+  logic [  LATENCY_W-1:0] latency_source;
+  logic [  COUNTER_W-1:0] counter        [COUNTERS];
+  logic [   COUNTERS-1:0] counter_event;
+  logic [   COUNTERS-1:0] counter_clear;
+  logic                   irq_q;
+  logic                   unused_inputs;
+
+  assign unused_inputs = ^{pprot, paddr[1:0], pwdata[31:9], pwdata[7:6], pstrb[3:2]};
+
+  // Zero wait states, so PREADY simply follows reset
+  assign pready = rst_n;
+
+  // Access decode
+  assign word_addr = paddr[7:2];
+  assign access = psel && penable && pready;
+  assign mapped = (word_addr <= ADDR_CAPACITY_ERRS);
+  assign write = access && pwrite && mapped;
+
+  assign pslverr = access && !mapped;
+
+  // Configuration
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg.weight_space  <= WEIGHT_RESET;
+      cfg.weight_time   <= WEIGHT_RESET;
+      cfg.weight_bound  <= WEIGHT_RESET;
+      cfg.predecoder_en <= PREDECODER_RESET;
+      err_enable        <= '0;
+    end else if (write) begin
+      if (word_addr == ADDR_CTRL && pstrb[0]) begin
+        cfg.weight_space <= pwdata[1:0];
+        cfg.weight_time  <= pwdata[3:2];
+        cfg.weight_bound <= pwdata[5:4];
+      end
+      if (word_addr == ADDR_CTRL && pstrb[1]) begin
+        cfg.predecoder_en <= pwdata[8];
+      end
+      if (word_addr == ADDR_ERR_ENABLE && pstrb[0]) begin
+        err_enable <= pwdata[FLAG_COUNT-1:0];
+      end
+    end
+  end
+
+  // Error flags, set wins over a clear
+  assign flag_events = {capacity_event, sequence_event, framing_event, overflow_event};
+  assign flag_clear = (write && word_addr == ADDR_ERR_FLAGS && pstrb[0]) ?
+      pwdata[FLAG_COUNT-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_flags <= '0;
+    end else begin
+      err_flags <= (err_flags & ~flag_clear) | flag_events;
+    end
+  end
+
+  // High-water marks
+  assign latency_source = window_event ? window_latency : latency_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_hwm  <= '0;
+      latency_hwm  <= '0;
+      latency_last <= '0;
+    end else begin
+      if (write && word_addr == ADDR_BACKLOG_HWM) begin
+        backlog_hwm <= backlog;
+      end else if (backlog > backlog_hwm) begin
+        backlog_hwm <= backlog;
+      end
+
+      if (write && word_addr == ADDR_LATENCY_HWM) begin
+        latency_hwm <= latency_source;
+      end else if (window_event && window_latency > latency_hwm) begin
+        latency_hwm <= window_latency;
+      end
+
+      if (window_event) begin
+        latency_last <= window_latency;
+      end
+    end
+  end
+
+  // Event counters
+  assign counter_event[COUNT_ROUNDS] = round_event;
+  assign counter_event[COUNT_WINDOWS] = window_event;
+  assign counter_event[COUNT_OVERFLOWS] = overflow_event;
+  assign counter_event[COUNT_FRAMING] = framing_event;
+  assign counter_event[COUNT_SEQUENCE] = sequence_event;
+  assign counter_event[COUNT_CAPACITY] = capacity_event;
+
+  always_comb begin
+    for (int unsigned index = 0; index < COUNTERS; index++) begin
+      counter_clear[index] = write && (word_addr == ADDR_ROUNDS + WORD_ADDR_W'(index));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < COUNTERS; index++) begin
+      if (!rst_n) begin
+        counter[index] <= '0;
+      end else if (counter_clear[index]) begin
+        counter[index] <= COUNTER_W'(counter_event[index]);
+      end else begin
+        counter[index] <= counter[index] + COUNTER_W'(counter_event[index]);
+      end
+    end
+  end
+
+  // Read data
+  always_comb begin
+    prdata = '0;
+    if (access && !pwrite) begin
+      case (word_addr)
+        ADDR_ID:            prdata = ID_VALUE;
+        ADDR_CTRL: begin
+          prdata[1:0] = cfg.weight_space;
+          prdata[3:2] = cfg.weight_time;
+          prdata[5:4] = cfg.weight_bound;
+          prdata[8]   = cfg.predecoder_en;
+        end
+        ADDR_STATUS: begin
+          prdata[0]     = busy;
+          prdata[1]     = experiment_open;
+          prdata[14:8]  = backlog;
+          prdata[19:16] = windows_waiting;
+        end
+        ADDR_ERR_FLAGS:     prdata[FLAG_COUNT-1:0] = err_flags;
+        ADDR_ERR_ENABLE:    prdata[FLAG_COUNT-1:0] = err_enable;
+        ADDR_BACKLOG_HWM:   prdata[BACKLOG_W-1:0] = backlog_hwm;
+        ADDR_LATENCY_HWM:   prdata[LATENCY_W-1:0] = latency_hwm;
+        ADDR_LATENCY_LAST:  prdata[LATENCY_W-1:0] = latency_last;
+        ADDR_ROUNDS:        prdata = counter[COUNT_ROUNDS];
+        ADDR_WINDOWS:       prdata = counter[COUNT_WINDOWS];
+        ADDR_OVERFLOWS:     prdata = counter[COUNT_OVERFLOWS];
+        ADDR_FRAMING_ERRS:  prdata = counter[COUNT_FRAMING];
+        ADDR_SEQUENCE_ERRS: prdata = counter[COUNT_SEQUENCE];
+        ADDR_CAPACITY_ERRS: prdata = counter[COUNT_CAPACITY];
+        default:            prdata = '0;
+      endcase
+    end
+  end
+
+  // Interrupt, one cycle behind the registers and gated low through reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(err_flags & err_enable);
+    end
+  end
+
+  assign irq = irq_q && rst_n;
+
+endmodule
