@@ -29,7 +29,10 @@ package ufd_pkg;
   localparam int unsigned STEP_W = 6;
   localparam int unsigned WALK_LIMIT = 2047;
   localparam int unsigned WALK_W = 11;
+  // Read bound of a find, checked by assertions only
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned FIND_READ_LIMIT = 11;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned RANK_W = 4;
   localparam int unsigned CLUSTER_COUNT_W = 11;
 
@@ -117,6 +120,9 @@ package ufd_pkg;
     logic out_of_sequence;
     logic lost_final;
   } exp_flags_t;
+
+  // The accessors below read a field of a wider word, which Verilator reports as unused bits
+  /* verilator lint_off UNUSEDSIGNAL */
 
   // Vertex table word: a root holds rank, parity and boundary, any other vertex its parent
   typedef struct packed {
@@ -246,5 +252,7 @@ package ufd_pkg;
       default:     return effective_weight(cfg.weight_bound);
     endcase
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
