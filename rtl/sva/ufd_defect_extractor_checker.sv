@@ -1,0 +1,248 @@
+// Output rules of the defect extractor over one extraction
+module ufd_defect_extractor_checker
+  import ufd_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input basis_e                          basis,
+    input slot_t                           base_slot,
+    input logic        [LAYER_COUNT_W-1:0] layers,
+    input logic                            open_top,
+    input logic                            extract_start,
+    input logic                            extract_done,
+    input logic                            basis_abort,
+    input logic                            req_valid,
+    input logic                            req_ready,
+    input basis_e                          req_basis,
+    input slot_t                           req_slot,
+    input logic                            rsp_valid,
+    input logic                            row_valid,
+    input logic                            row_ready,
+    input layer_t                          row_layer,
+    input status_row_t                     row_status,
+    input logic                            seed_valid,
+    input logic                            seed_ready,
+    input vertex_t                         seed_vertex,
+    input logic                            match_valid,
+    input logic                            match_ready,
+    input edge_ref_t                       match_entry
+);
+
+  localparam int unsigned COUNT_W = 16;
+
+  // Links drop valid on an abort, so their hold rules pause in that cycle
+  logic link_live;
+
+  assign link_live = rst_n && !basis_abort;
+
+  ufd_handshake_checker #(
+      .WIDTH($bits(layer_t) + $bits(status_row_t))
+  ) u_row_handshake (
+      .clk    (clk),
+      .rst_n  (link_live),
+      .valid  (row_valid),
+      .ready  (row_ready),
+      .payload({row_layer, row_status})
+  );
+
+  ufd_handshake_checker #(
+      .WIDTH(VERTEX_W)
+  ) u_seed_handshake (
+      .clk    (clk),
+      .rst_n  (link_live),
+      .valid  (seed_valid),
+      .ready  (seed_ready),
+      .payload(seed_vertex)
+  );
+
+  ufd_handshake_checker #(
+      .WIDTH($bits(edge_ref_t))
+  ) u_match_handshake (
+      .clk    (clk),
+      .rst_n  (link_live),
+      .valid  (match_valid),
+      .ready  (match_ready),
+      .payload(match_entry)
+  );
+
+  ufd_handshake_checker #(
+      .WIDTH(1 + SLOT_W)
+  ) u_request_handshake (
+      .clk    (clk),
+      .rst_n  (link_live),
+      .valid  (req_valid),
+      .ready  (req_ready),
+      .payload({req_basis, req_slot})
+  );
+
+  // Extraction bookkeeping
+  logic                         active;
+  logic                         row_fire;
+  logic                         seed_fire;
+  logic                         match_fire;
+  logic     [LAYER_COUNT_W-1:0] rows_sent;
+  logic     [LAYER_COUNT_W-1:0] reads_issued;
+  logic     [      COUNT_W-1:0] outstanding;
+  logic     [      COUNT_W-1:0] seeds_sent;
+  logic     [      COUNT_W-1:0] defects_sent;
+  logic                         seed_seen;
+  vertex_t                      last_seed;
+  logic                         match_seen;
+  vertex_t                      last_match;
+  det_row_t                     row_defects     [WINDOW_LAYERS];
+  det_row_t                     row_matched     [WINDOW_LAYERS];
+  det_row_t                     offered_defects;
+  det_row_t                     offered_matched;
+
+  assign row_fire   = row_valid && row_ready;
+  assign seed_fire  = seed_valid && seed_ready;
+  assign match_fire = match_valid && match_ready;
+
+  always_comb begin
+    for (int unsigned det = 0; det < DETECTORS; det++) begin
+      offered_defects[det] = row_status[det].in_cluster;
+      offered_matched[det] = row_status[det].radius != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active      <= 1'b0;
+      outstanding <= '0;
+    end else begin
+      if (basis_abort || extract_done) begin
+        active <= 1'b0;
+      end else if (extract_start) begin
+        active <= 1'b1;
+      end
+      outstanding <= outstanding + COUNT_W'(req_valid && req_ready) - COUNT_W'(rsp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || extract_start) begin
+      rows_sent    <= '0;
+      reads_issued <= '0;
+      seeds_sent   <= '0;
+      defects_sent <= '0;
+      seed_seen    <= 1'b0;
+      match_seen   <= 1'b0;
+    end else begin
+      if (row_fire) begin
+        rows_sent              <= rows_sent + 1'b1;
+        defects_sent           <= defects_sent + COUNT_W'(unsigned'($countones(offered_defects)));
+        row_defects[row_layer] <= offered_defects;
+        row_matched[row_layer] <= offered_matched;
+      end
+      if (req_valid && req_ready) begin
+        reads_issued <= reads_issued + 1'b1;
+      end
+      if (seed_fire) begin
+        seeds_sent <= seeds_sent + 1'b1;
+        seed_seen  <= 1'b1;
+        last_seed  <= seed_vertex;
+      end
+      if (match_fire) begin
+        match_seen <= 1'b1;
+        last_match <= match_entry.vertex;
+      end
+    end
+  end
+
+  // A seed or match vertex is looked up in a row already sent or in the row on offer
+  function automatic logic row_has(vertex_t vertex, logic use_matched);
+    det_row_t sent_row;
+    det_row_t offered_row;
+    logic     known_det;
+    sent_row    = use_matched ? row_matched[vertex.layer] : row_defects[vertex.layer];
+    offered_row = use_matched ? offered_matched : offered_defects;
+    known_det   = vertex.det < det_t'(DETECTORS);
+    return known_det && (((LAYER_COUNT_W'(vertex.layer) < rows_sent) && sent_row[vertex.det]) ||
+                         (row_valid && (row_layer == vertex.layer) && offered_row[vertex.det]));
+  endfunction
+
+  // Nothing leaves outside an extraction
+  a_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !active |-> !row_valid && !seed_valid && !match_valid && !req_valid);
+
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) extract_start |-> !active);
+
+  a_done_when_active :
+  assert property (@(posedge clk) disable iff (!rst_n) extract_done |-> active);
+
+  a_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    extract_done |-> rows_sent == layers && seeds_sent == defects_sent &&
+                     !row_valid && !seed_valid && !match_valid);
+
+  // Layer reads
+  a_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req_slot == base_slot + slot_t'(reads_issued) && req_basis == basis &&
+                  reads_issued < layers);
+
+  a_response_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding != '0);
+
+  // Rows in layer order
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid |-> row_layer == layer_t'(rows_sent) && rows_sent < layers);
+
+  a_row_radius_on_defect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid |-> (offered_matched & ~offered_defects) == '0);
+
+  // Seeds
+  a_seed_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seed_fire && seed_seen |-> seed_vertex > last_seed);
+
+  a_seed_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_fire |-> row_has(seed_vertex, 1'b0));
+
+  // Matches
+  a_match_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    match_fire && match_seen |-> match_entry.vertex > last_match);
+
+  a_match_matched_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n) match_fire |-> row_has(
+      match_entry.vertex, 1'b1
+  ));
+
+  a_match_edge_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) match_valid |-> edge_exists(
+      basis, match_entry.vertex, match_entry.dir, layers, open_top
+  ));
+
+endmodule
+
+bind ufd_defect_extractor ufd_defect_extractor_checker u_defect_extractor_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .basis        (ctrl.ctx.basis),
+    .base_slot    (ctrl.ctx.base_slot),
+    .layers       (ctrl.ctx.layers),
+    .open_top     (ctrl.ctx.open_top),
+    .extract_start(ctrl.extract_start),
+    .extract_done (ctrl.extract_done),
+    .basis_abort  (ctrl.basis_abort),
+    .req_valid    (layer_rd.req_valid),
+    .req_ready    (layer_rd.req_ready),
+    .req_basis    (layer_rd.req_basis),
+    .req_slot     (layer_rd.req_slot),
+    .rsp_valid    (layer_rd.rsp_valid),
+    .row_valid    (row_out.valid),
+    .row_ready    (row_out.ready),
+    .row_layer    (row_out.layer),
+    .row_status   (row_out.status),
+    .seed_valid   (seed_out.valid),
+    .seed_ready   (seed_out.forest_ready && seed_out.peel_ready),
+    .seed_vertex  (seed_out.vertex),
+    .match_valid  (match_out.valid),
+    .match_ready  (match_out.ready),
+    .match_entry  (match_out.entry)
+);
