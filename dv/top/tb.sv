@@ -1,0 +1,1527 @@
+// Top-level testbench of ufd_top
+//
+// +test=<name>          test to run, one of the names in the case statement at the end
+// +seed=<n>             seed of every random stream (default 1)
+// +experiments=<n>      experiments to send
+// +min_rounds=<n>       shortest random experiment (default 1)
+// +max_rounds=<n>       longest random experiment (default 22)
+// +rounds=<n>           latency: rounds to send (default 2000)
+// +exp_rounds=<n>       latency: rounds per experiment (default 1000)
+// +p=<real>             data error probability
+// +q=<real>             measurement error probability
+// +pred=<0|1>           PRED_EN for the whole test
+// +weights=<stb>        W_SPACE, W_TIME and W_BOUND for the whole test as three digits (213)
+// +random_weights       new random CTRL fields before every experiment
+// +gap=<percent>        chance of an idle cycle before an input beat
+// +stall=<percent>      chance of TREADY low in a cycle on the output
+// +stall_window=<n>     now and then hold TREADY low for up to n cycles on the output
+// +paced                one round every 64 cycles on the input
+// +case=<path>          directed case file
+// +variant=<name>       variant of the framing, sequence and backpressure tests
+// +reset_event=<name>   extract, scan, drain or peel: the phase that reset interrupts
+// +reset_nth=<n>        which occurrence of that phase (default 1)
+// +trace_compare=0      skip the per-basis comparison with the model trace (invariants only)
+// +watchdog=<cycles>    cycles without stream progress before a run fails (default 200000)
+// +max_cycles=<cycles>  hard limit on the run length
+module tb;
+  import ufd_pkg::*;
+  import ufd_tb_pkg::*;
+  import ufd_tb_case_pkg::*;
+
+  logic        clk;
+  logic        rst_n;
+  logic [31:0] s_axis_tdata;
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic        s_axis_tlast;
+  logic [ 1:0] s_axis_tuser;
+  logic [31:0] m_axis_tdata;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic        m_axis_tlast;
+  logic        m_axis_tuser;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [ 7:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        irq;
+
+  ufd_top dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tlast (s_axis_tlast),
+    .s_axis_tuser (s_axis_tuser),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tuser (m_axis_tuser),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .pprot        (pprot),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq          (irq)
+  );
+
+  ufd_tb_stream_source u_source (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tdata (s_axis_tdata),
+    .tvalid(s_axis_tvalid),
+    .tready(s_axis_tready),
+    .tlast (s_axis_tlast),
+    .tuser (s_axis_tuser)
+  );
+
+  ufd_tb_stream_sink u_sink (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tdata (m_axis_tdata),
+    .tvalid(m_axis_tvalid),
+    .tready(m_axis_tready),
+    .tlast (m_axis_tlast),
+    .tuser (m_axis_tuser)
+  );
+
+  ufd_tb_apb_master u_apb (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (psel),
+    .penable(penable),
+    .pwrite (pwrite),
+    .paddr  (paddr),
+    .pwdata (pwdata),
+    .pstrb  (pstrb),
+    .pprot  (pprot),
+    .prdata (prdata),
+    .pready (pready),
+    .pslverr(pslverr)
+  );
+
+  // Plusargs
+  string       test_name;
+  int unsigned seed;
+  int          experiments;
+  int          min_rounds;
+  int          max_rounds;
+  int          total_rounds;
+  int          experiment_rounds;
+  real         p_data;
+  real         q_measure;
+  int          pred;
+  string       weights;
+  bit          random_weights;
+  int unsigned gap_percent;
+  int unsigned stall_percent;
+  int unsigned stall_window;
+  bit          paced;
+  string       case_path;
+  string       variant;
+  string       reset_event;
+  int          reset_nth;
+  longint      watchdog_cycles;
+  longint      max_cycles;
+
+  int unsigned stimulus_state;
+  longint      last_progress;
+  longint      last_sequence_event;
+  bit          power_up;
+
+  // Clock, counted before each rising edge so every process sees the same cycle number
+  initial begin
+    clk = 1'b0;
+    cycle_count = 0;
+    forever begin
+      #8;
+      cycle_count++;
+      clk = 1'b1;
+      #8;
+      clk = 1'b0;
+    end
+  end
+
+  // Checks in every cycle
+  initial begin
+    last_progress = 0;
+    last_sequence_event = -1;
+    power_up = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (ufd_tb_error_count() > 0) fail("an assertion failed, see the error above");
+      if (!rst_n && !power_up && (s_axis_tready || m_axis_tvalid || pready || irq)) begin
+        fail($sformatf("during reset: s_axis_tready %0d m_axis_tvalid %0d pready %0d irq %0d",
+                       s_axis_tready, m_axis_tvalid, pready, irq));
+      end
+      if (!rst_n) power_up = 1'b0;
+      if (rst_n && !pready) fail("PREADY low out of reset");
+      if (rst_n && dut.sequence_event) last_sequence_event = cycle_count;
+      if (u_source.last_accept_cycle > last_progress) last_progress = u_source.last_accept_cycle;
+      if (u_sink.last_beat_cycle > last_progress) last_progress = u_sink.last_beat_cycle;
+      if (rst_n && !u_sink.stall && (u_source.pending.size() > 0 || ufd_model_out_count() > 0) &&
+          cycle_count - last_progress > watchdog_cycles) begin
+        fail($sformatf("watchdog: no stream progress for %0d cycles with %0d beats to send and %0d expected",
+                       watchdog_cycles, u_source.pending.size(), ufd_model_out_count()));
+      end
+      if (u_sink.stall || !rst_n) last_progress = cycle_count;
+      if (cycle_count > max_cycles) fail($sformatf("run passed +max_cycles=%0d", max_cycles));
+    end
+  end
+
+  // Reset, waits and register helpers
+
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    u_source.flush();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_outputs(longint timeout = 5_000_000);
+    longint start;
+    start = cycle_count;
+    while (!(u_source.idle() && ufd_model_out_count() == 0)) begin
+      @(posedge clk);
+      if (cycle_count - start > timeout) begin
+        fail($sformatf("outputs did not drain: %0d beats to send, %0d expected",
+                       u_source.pending.size(), ufd_model_out_count()));
+      end
+    end
+  endtask
+
+  task automatic wait_accepted_rounds(longint count);
+    longint start;
+    start = cycle_count;
+    while (u_source.accepted_rounds < count) begin
+      @(posedge clk);
+      if (cycle_count - start > 1_000_000) fail($sformatf("round %0d was never accepted", count));
+    end
+  endtask
+
+  task automatic wait_idle();
+    logic [31:0] status;
+    longint start;
+    wait_outputs();
+    start = cycle_count;
+    forever begin
+      u_apb.read(REG_STATUS, status);
+      if (!status[0] && status[19:16] == 4'd0) break;
+      if (cycle_count - start > 100_000) fail($sformatf("block stays busy, STATUS %h", status));
+      wait_cycles(16);
+    end
+  endtask
+
+  task automatic expect_reg(logic [7:0] address, logic [31:0] expected, string what);
+    logic [31:0] value;
+    u_apb.read(address, value);
+    if (value !== expected) begin
+      fail($sformatf("%s: register %h reads %h, expected %h", what, address, value, expected));
+    end
+  endtask
+
+  task automatic write_cfg(cfg_t cfg);
+    u_apb.write(REG_CTRL, cfg_to_ctrl(cfg));
+    apply_model_cfg(cfg);
+  endtask
+
+  task automatic check_reset_registers(string when);
+    expect_reg(REG_ID, ID_VALUE, when);
+    expect_reg(REG_CTRL, CTRL_RESET, when);
+    expect_reg(REG_STATUS, 32'd0, when);
+    expect_reg(REG_ERR_FLAGS, 32'd0, when);
+    expect_reg(REG_ERR_ENABLE, 32'd0, when);
+    expect_reg(REG_BACKLOG_HWM, 32'd0, when);
+    expect_reg(REG_LATENCY_HWM, 32'd0, when);
+    expect_reg(REG_LATENCY_LAST, 32'd0, when);
+    expect_reg(REG_ROUNDS, 32'd0, when);
+    expect_reg(REG_WINDOWS, 32'd0, when);
+    expect_reg(REG_OVERFLOWS, 32'd0, when);
+    expect_reg(REG_FRAMING_ERRS, 32'd0, when);
+    expect_reg(REG_SEQUENCE_ERRS, 32'd0, when);
+    expect_reg(REG_CAPACITY_ERRS, 32'd0, when);
+    if (irq) fail($sformatf("%s: irq high", when));
+  endtask
+
+  // Stimulus helpers
+
+  function automatic int unsigned experiment_seed(int index);
+    return mix_seed(seed, 32'h1000 + index);
+  endfunction
+
+  function automatic int random_rounds(int low, int high);
+    return low + int'(next_random(stimulus_state) % (high - low + 1));
+  endfunction
+
+  function automatic int windows_of(int rounds);
+    return (rounds >= 23) ? (rounds - 23) / 11 + 2 : 1;
+  endfunction
+
+  function automatic cfg_t random_cfg();
+    cfg_t cfg;
+    cfg.weight_space = 2'(next_random(stimulus_state));
+    cfg.weight_time = 2'(next_random(stimulus_state));
+    cfg.weight_bound = 2'(next_random(stimulus_state));
+    cfg.predecoder_en = 1'(next_random(stimulus_state));
+    return cfg;
+  endfunction
+
+  task automatic send_noise_experiment(int unsigned experiment_seed_value, int rounds, real p,
+                                       real q);
+    ufd_noise_experiment(int'(experiment_seed_value), rounds, p, q);
+    for (int r = 0; r < rounds; r++) u_source.push_noise_round(r, rounds);
+  endtask
+
+  // Noise rounds kept aside, so that parts of an experiment can be sent at chosen moments
+  task automatic noise_rounds(int unsigned experiment_seed_value, int rounds, real p, real q,
+                              ref det_row_t rows_x[$], ref det_row_t rows_z[$]);
+    rows_x.delete();
+    rows_z.delete();
+    ufd_noise_experiment(int'(experiment_seed_value), rounds, p, q);
+    for (int r = 0; r < rounds; r++) begin
+      bit [127:0] words;
+      ufd_noise_round(r, words);
+      rows_x.push_back({words[59:32], words[31:0]});
+      rows_z.push_back({words[123:96], words[95:64]});
+    end
+  endtask
+
+  task automatic push_rows(ref det_row_t rows_x[$], ref det_row_t rows_z[$], input int from,
+                           input int to, input bit closes);
+    int rounds;
+    rounds = rows_x.size();
+    for (int r = from; r <= to; r++) begin
+      u_source.push_round(rows_x[r], rows_z[r], r == 0, closes && r == rounds - 1, 1'b1,
+                          closes && r == rounds - 1);
+    end
+  endtask
+
+  task automatic throttle(int beats);
+    while (u_source.pending.size() > beats) @(posedge clk);
+  endtask
+
+  task automatic run_clean_experiments(int count, int rounds, real p);
+    for (int e = 0; e < count; e++) begin
+      send_noise_experiment(experiment_seed(32'h800 + e), rounds, p, p);
+    end
+    wait_outputs();
+  endtask
+
+  function automatic logic [31:0] trailer_status(int index);
+    if (index >= trailers.size()) begin
+      fail($sformatf("trailer %0d missing, %0d received", index, trailers.size()));
+    end
+    return trailers[index].status;
+  endfunction
+
+  task automatic finish_test();
+    wait_outputs();
+    wait_cycles(300);
+    if (ufd_model_out_count() != 0) fail("model still expects output at the end");
+    if (check_final_syndrome && final_syndrome_x.size() != 0) begin
+      fail($sformatf("%0d experiments ended without a trailer", final_syndrome_x.size()));
+    end
+    $display("summary: %0d cycles, %0d input beats, %0d output beats, %0d records, %0d trailers",
+             cycle_count, u_source.accepted_beats, u_sink.beats, u_sink.records,
+             u_sink.trailer_count);
+    $display("summary: %0d windows, %0d basis decodes matched the model trace, %0d aborted",
+             dut.u_tb_monitor.handoffs, dut.u_tb_monitor.bases_compared,
+             dut.u_tb_monitor.bases_aborted);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // Random experiments
+
+  task automatic test_random();
+    cfg_t cfg;
+    check_final_syndrome = 1'b1;
+    for (int e = 0; e < experiments; e++) begin
+      int rounds;
+      rounds = random_rounds(min_rounds, max_rounds);
+      if (random_weights) begin
+        wait_idle();
+        cfg = random_cfg();
+        write_cfg(cfg);
+        $display("experiment %0d: %0d rounds, %s", e, rounds, cfg_name(cfg));
+      end
+      send_noise_experiment(experiment_seed(e), rounds, p_data, q_measure);
+      throttle(4096);
+    end
+    finish_test();
+  endtask
+
+  // Back-to-back experiments with STATUS read after each
+
+  task automatic test_back_to_back();
+    longint sent_rounds;
+    int expected_windows;
+    int max_backlog;
+    int max_latency;
+    logic [31:0] status;
+    logic [31:0] value;
+    check_final_syndrome = 1'b1;
+    sent_rounds = 0;
+    expected_windows = 0;
+    max_backlog = 0;
+    for (int e = 0; e < experiments; e++) begin
+      int rounds;
+      rounds = random_rounds(min_rounds, max_rounds);
+      send_noise_experiment(experiment_seed(e), rounds, p_data, q_measure);
+      wait_accepted_rounds(sent_rounds + longint'(rounds));
+      sent_rounds += longint'(rounds);
+      expected_windows += windows_of(rounds);
+      u_apb.read(REG_STATUS, status);
+      if (int'(status[14:8]) > int'(STORE_ROUNDS) || status[19:16] > 4'd8 ||
+          (status[19:16] != 4'd0 && !status[0]) || status[31:20] != '0 || status[15] ||
+          status[7:2] != '0) begin
+        fail($sformatf("experiment %0d: STATUS %h out of range", e, status));
+      end
+      if (int'(status[14:8]) > max_backlog) max_backlog = int'(status[14:8]);
+    end
+    wait_idle();
+    expect_reg(REG_STATUS, 32'd0, "after the last experiment");
+    expect_reg(REG_ROUNDS, 32'(sent_rounds), "rounds stored");
+    expect_reg(REG_WINDOWS, 32'(expected_windows), "windows handed off");
+    u_apb.read(REG_BACKLOG_HWM, value);
+    if (int'(value) < max_backlog || int'(value) > int'(STORE_ROUNDS)) begin
+      fail($sformatf("BACKLOG_HWM %0d, backlog up to %0d read", value, max_backlog));
+    end
+    max_latency = 0;
+    foreach (dut.u_tb_monitor.windows[k]) begin
+      if (dut.u_tb_monitor.windows[k].latency > max_latency) begin
+        max_latency = dut.u_tb_monitor.windows[k].latency;
+      end
+    end
+    expect_reg(REG_LATENCY_LAST, 32'(dut.u_tb_monitor.windows[$].latency), "latest latency");
+    expect_reg(REG_LATENCY_HWM, 32'(max_latency), "longest latency");
+    expect_reg(REG_ERR_FLAGS, (u_source.waiting_cycles > 0) ? 32'd1 : 32'd0,
+               "overflow flag only, set when the input stalled");
+    expect_reg(REG_OVERFLOWS, 32'(u_source.waiting_cycles), "cycles with a beat waiting");
+    $display("back to back: %0d experiments, %0d rounds, %0d windows, backlog up to %0d read",
+             experiments, sent_rounds, expected_windows, max_backlog);
+    finish_test();
+  endtask
+
+  // Output stalled while rounds keep arriving
+
+  task automatic test_backpressure();
+    logic [31:0] status;
+    logic [31:0] flags;
+    longint start;
+    check_final_syndrome = 1'b1;
+    u_sink.stall = 1'b1;
+    if (variant == "windows") begin
+      for (int e = 0; e < 40; e++) send_noise_experiment(experiment_seed(e), 1, 0.01, 0.01);
+    end else begin
+      for (int e = 0; e < 2; e++) send_noise_experiment(experiment_seed(e), 120, 0.01, 0.01);
+    end
+
+    // TREADY must drop once the store is full
+    start = cycle_count;
+    while (u_source.waiting_cycles < 300) begin
+      @(posedge clk);
+      if (cycle_count - start > 200_000) fail("s_axis_tready never dropped with the output stalled");
+    end
+    u_apb.read(REG_STATUS, status);
+    if (!s_axis_tready && !(status[14:8] == 7'(STORE_ROUNDS) || status[19:16] == 4'd8)) begin
+      fail($sformatf("input stalled with STATUS %h, neither 64 rounds nor 8 windows held", status));
+    end
+    $display("stalled: STATUS %h, %0d cycles with a beat waiting", status,
+             u_source.waiting_cycles);
+    u_apb.read(REG_ERR_FLAGS, flags);
+    if (!flags[FLAG_OVERFLOW]) fail($sformatf("ERR_FLAGS %h without the overflow flag", flags));
+
+    u_sink.stall = 1'b0;
+    wait_idle();
+    expect_reg(REG_OVERFLOWS, 32'(u_source.waiting_cycles), "cycles with a beat waiting");
+    finish_test();
+  endtask
+
+  // Final round and a new experiment while a window is decoding
+
+  task automatic test_final_inflight();
+    det_row_t first_x[$];
+    det_row_t first_z[$];
+    det_row_t second_x[$];
+    det_row_t second_z[$];
+    longint start;
+    check_final_syndrome = 1'b1;
+    noise_rounds(experiment_seed(0), 33, 0.01, 0.01, first_x, first_z);
+    noise_rounds(experiment_seed(1), 33, 0.01, 0.01, second_x, second_z);
+
+    push_rows(first_x, first_z, 0, 21, 1'b1);
+    start = cycle_count;
+    while (!dut.ctrl.basis_start) begin
+      @(posedge clk);
+      if (cycle_count - start > 100_000) fail("window 0 never started");
+    end
+    push_rows(first_x, first_z, 22, 32, 1'b1);
+    push_rows(second_x, second_z, 0, 32, 1'b1);
+
+    // A third experiment lands while the second one's last window decodes
+    while (!(dut.ctrl.basis_start && !dut.ctrl.ctx.open_top && dut.u_tb_monitor.experiments_started == 2)) begin
+      @(posedge clk);
+      if (cycle_count - start > 1_000_000) fail("last window of the second experiment never started");
+    end
+    send_noise_experiment(experiment_seed(2), 12, 0.01, 0.01);
+    finish_test();
+  endtask
+
+  // Framing errors
+
+  task automatic push_malformed(det_row_t row_x, det_row_t row_z, int beats_sent, bit with_last,
+                                logic [1:0] marks);
+    logic [31:0] words[4];
+    words[0] = row_x[31:0];
+    words[1] = {4'd0, row_x[59:32]};
+    words[2] = row_z[31:0];
+    words[3] = {4'd0, row_z[59:32]};
+    for (int k = 0; k < beats_sent; k++) begin
+      beat_t beat;
+      beat = '{data: words[k], last: with_last && k == beats_sent - 1, user: marks,
+               round_start: k == 0, closes_experiment: 1'b0, final_x: '0, final_z: '0};
+      u_source.push(beat);
+    end
+  endtask
+
+  task automatic test_framing();
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    det_row_t next_x[$];
+    det_row_t next_z[$];
+    logic [31:0] status;
+    int expected_trailers;
+    check_final_syndrome = 1'b0;
+    noise_rounds(experiment_seed(0), 15, 0.01, 0.01, rows_x, rows_z);
+    case (variant)
+      "early0", "early1", "early2": begin
+        int beats;
+        beats = variant.substr(5, 5).atoi() + 1;
+        push_rows(rows_x, rows_z, 0, 6, 1'b1);
+        push_malformed(rows_x[7], rows_z[7], beats, 1'b1, 2'b00);
+        push_rows(rows_x, rows_z, 7, 14, 1'b1);
+        expected_trailers = 1;
+      end
+      "missing": begin
+        push_rows(rows_x, rows_z, 0, 6, 1'b1);
+        push_malformed(rows_x[7], rows_z[7], 4, 1'b0, 2'b00);
+        push_rows(rows_x, rows_z, 7, 14, 1'b1);
+        expected_trailers = 1;
+      end
+      "final_missing": begin
+        noise_rounds(experiment_seed(1), 14, 0.01, 0.01, next_x, next_z);
+        push_rows(rows_x, rows_z, 0, 13, 1'b1);
+        push_malformed(rows_x[14], rows_z[14], 4, 1'b0, 2'b10);
+        push_rows(next_x, next_z, 0, 13, 1'b1);
+        expected_trailers = 2;
+      end
+      default: fail($sformatf("framing variant '%s'", variant));
+    endcase
+    wait_outputs();
+    if (trailers.size() != expected_trailers) begin
+      fail($sformatf("%0d trailers after the damaged traffic, expected %0d", trailers.size(),
+                     expected_trailers));
+    end
+    for (int k = 0; k < expected_trailers; k++) begin
+      status = trailer_status(k);
+      if (!status[TRAILER_FRAMING]) fail($sformatf("trailer %0d status %h lacks the framing mark", k, status));
+    end
+    status = trailer_status(0);
+    if (variant == "final_missing" && !status[TRAILER_LOST_FINAL]) begin
+      fail($sformatf("first trailer status %h lacks the lost final round mark", status));
+    end
+    expect_reg(REG_FRAMING_ERRS, 32'd1, "one framing error");
+    u_apb.read(REG_ERR_FLAGS, status);
+    if (status != 32'(1 << FLAG_FRAMING)) fail($sformatf("ERR_FLAGS %h after a framing error", status));
+
+    // Clean traffic afterwards carries no marks
+    wait_idle();
+    run_clean_experiments(1, 20, 0.01);
+    status = trailer_status(expected_trailers);
+    if (status[19:16] != 4'd0) fail($sformatf("clean trailer status %h carries marks", status));
+    finish_test();
+  endtask
+
+  // Sequence errors
+
+  task automatic test_sequence();
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    det_row_t next_x[$];
+    det_row_t next_z[$];
+    logic [31:0] status;
+    check_final_syndrome = 1'b0;
+    noise_rounds(experiment_seed(0), 20, 0.01, 0.01, rows_x, rows_z);
+    case (variant)
+      "outside": begin
+        // Unmarked and final-only rounds with no experiment open are both dropped
+        u_source.push_round(rows_x[3], rows_z[3], 1'b0, 1'b0, 1'b1, 1'b0);
+        u_source.push_round(rows_x[4], rows_z[4], 1'b0, 1'b1, 1'b1, 1'b0);
+        push_rows(rows_x, rows_z, 0, 19, 1'b1);
+        wait_outputs();
+        expect_reg(REG_SEQUENCE_ERRS, 32'd2, "two rounds outside an experiment");
+        if (trailers.size() != 1) fail($sformatf("%0d trailers, expected 1", trailers.size()));
+        status = trailer_status(0);
+        if (status[19:16] != 4'd0) fail($sformatf("trailer status %h carries marks", status));
+      end
+      "first_inside": begin
+        noise_rounds(experiment_seed(1), 20, 0.01, 0.01, next_x, next_z);
+        push_rows(rows_x, rows_z, 0, 14, 1'b0);
+        push_rows(next_x, next_z, 0, 19, 1'b1);
+        wait_outputs();
+        expect_reg(REG_SEQUENCE_ERRS, 32'd1, "first mark inside an experiment");
+        if (trailers.size() != 2) fail($sformatf("%0d trailers, expected 2", trailers.size()));
+        status = trailer_status(0);
+        if (!status[TRAILER_SEQUENCE] || !status[TRAILER_LOST_FINAL] || status[15:0] != 16'd16) begin
+          fail($sformatf("closed experiment's trailer status %h, expected 16 rounds, sequence and lost final",
+                         status));
+        end
+        status = trailer_status(1);
+        if (status[19:16] != 4'd0) begin
+          fail($sformatf("new experiment's trailer status %h carries marks", status));
+        end
+      end
+      default: fail($sformatf("sequence variant '%s'", variant));
+    endcase
+    u_apb.read(REG_ERR_FLAGS, status);
+    if (status != 32'(1 << FLAG_SEQUENCE)) fail($sformatf("ERR_FLAGS %h after sequence errors", status));
+    wait_idle();
+    finish_test();
+  endtask
+
+  // Capacity abort, then clean windows
+
+  task automatic test_capacity();
+    logic [31:0] flags;
+    int first_clean;
+    check_final_syndrome = 1'b1;
+    u_apb.write(REG_ERR_ENABLE, 32'h8);
+    send_noise_experiment(experiment_seed(0), 22, p_data, q_measure);
+    send_noise_experiment(experiment_seed(1), 33, p_data, q_measure);
+    wait_outputs();
+    if (dut.u_tb_monitor.bases_aborted == 0) fail("no basis was aborted by the dense windows");
+    if (u_sink.error_records == 0) fail("no record carries the error bit");
+    flags = trailer_status(0) | trailer_status(1);
+    if (!flags[TRAILER_CAPACITY]) fail("no trailer carries the capacity bit");
+    expect_reg(REG_CAPACITY_ERRS, 32'(dut.u_tb_monitor.bases_aborted), "aborted basis decodes");
+    u_apb.read(REG_ERR_FLAGS, flags);
+    if (!flags[FLAG_CAPACITY]) fail($sformatf("ERR_FLAGS %h without the capacity flag", flags));
+    if (!irq) fail("irq low with the capacity flag enabled");
+    $display("capacity: %0d of %0d basis decodes aborted, %0d on a full queue, %0d at step 63",
+             dut.u_tb_monitor.bases_aborted, dut.u_tb_monitor.bases_compared,
+             dut.u_tb_monitor.queue_aborts, dut.u_tb_monitor.step_aborts);
+
+    first_clean = trailers.size();
+    run_clean_experiments(3, 33, 0.003);
+    for (int k = first_clean; k < trailers.size(); k++) begin
+      flags = trailer_status(k);
+      if (flags[TRAILER_CAPACITY]) fail("clean experiment marked with a capacity abort");
+    end
+    finish_test();
+  endtask
+
+  // Reset tests
+
+  task automatic test_reset_idle();
+    check_final_syndrome = 1'b1;
+    write_cfg('{weight_space: 2'd1, weight_time: 2'd3, weight_bound: 2'd2, predecoder_en: 1'b0});
+    u_apb.write(REG_ERR_ENABLE, 32'hF);
+    run_clean_experiments(1, 33, 0.01);
+    wait_idle();
+    apply_reset(6);
+    check_reset_registers("after reset");
+    run_clean_experiments(1, 33, 0.01);
+    finish_test();
+  endtask
+
+  task automatic wait_phase(string name, int nth);
+    int seen;
+    longint start;
+    seen = 0;
+    start = cycle_count;
+    while (seen < nth) begin
+      @(posedge clk);
+      case (name)
+        "extract": if (dut.ctrl.extract_start) seen++;
+        "scan": if (dut.ctrl.scan_start) seen++;
+        "drain": if (dut.ctrl.drain_start) seen++;
+        "peel": if (dut.ctrl.drain_done && dut.ctrl.active_clusters == '0) seen++;
+        default: fail($sformatf("reset event '%s'", name));
+      endcase
+      if (cycle_count - start > 2_000_000) fail($sformatf("phase %s seen %0d times only", name, seen));
+    end
+  endtask
+
+  task automatic test_reset_phase();
+    int delay;
+    check_final_syndrome = 1'b1;
+    for (int e = 0; e < 6; e++) send_noise_experiment(experiment_seed(e), 33, 0.01, 0.01);
+    wait_phase(reset_event, reset_nth);
+    case (reset_event)
+      "extract": delay = 1 + int'(next_random(stimulus_state) % 8);
+      "scan": delay = 1 + int'(next_random(stimulus_state) % 3);
+      "drain": delay = int'(next_random(stimulus_state) % 2);
+      default: delay = 0;
+    endcase
+    wait_cycles(delay);
+    $display("reset in phase %s (occurrence %0d) at cycle %0d, %0d windows handed off before",
+             reset_event, reset_nth, cycle_count, dut.u_tb_monitor.handoffs);
+    apply_reset(5);
+    check_reset_registers("after reset in mid-traffic");
+    run_clean_experiments(2, 33, 0.01);
+    finish_test();
+  endtask
+
+  task automatic test_reset_carry();
+    ufd_tb_case_experiment experiment;
+    longint start;
+    check_final_syndrome = 1'b1;
+
+    // Misread outcomes in round 10 leave a timelike correction across the commit boundary
+    experiment = new();
+    experiment.rounds = 33;
+    experiment.measure_basis.push_back(BASIS_X);
+    experiment.measure_detector.push_back(33);
+    experiment.measure_round.push_back(10);
+    experiment.measure_basis.push_back(BASIS_Z);
+    experiment.measure_detector.push_back(12);
+    experiment.measure_round.push_back(10);
+    for (int r = 0; r < 26; r++) begin
+      det_row_t row_x;
+      det_row_t row_z;
+      frame_t errors_x;
+      frame_t errors_z;
+      experiment.outcomes(r, row_x, row_z, errors_x, errors_z);
+      u_source.push_round(row_x, row_z, r == 0, 1'b0, 1'b1, 1'b0);
+    end
+    start = cycle_count;
+    while (dut.u_tb_monitor.handoffs == 0) begin
+      @(posedge clk);
+      if (cycle_count - start > 200_000) fail("window 0 was never handed off");
+    end
+    if (dut.u_top_checker.carry_expected[0] == '0 || dut.u_top_checker.carry_expected[1] == '0) begin
+      fail("window 0 left no carry, so the test does not reset with one pending");
+    end
+    wait_cycles(int'(next_random(stimulus_state) % 20));
+    apply_reset(4);
+    check_reset_registers("after reset with a carry pending");
+    run_clean_experiments(2, 33, 0.01);
+    finish_test();
+  endtask
+
+  task automatic test_reset_stalled();
+    longint start;
+    check_final_syndrome = 1'b1;
+    u_sink.stall = 1'b1;
+    for (int e = 0; e < 3; e++) send_noise_experiment(experiment_seed(e), 33, 0.01, 0.01);
+    start = cycle_count;
+    while (!(m_axis_tvalid && dut.u_tb_monitor.handoffs >= 2)) begin
+      @(posedge clk);
+      if (cycle_count - start > 500_000) fail("output never stalled with two windows decoded");
+    end
+    wait_cycles(100);
+    if (!m_axis_tvalid) fail("m_axis_tvalid dropped while the beat was not taken");
+    apply_reset(5);
+    u_sink.stall = 1'b0;
+    check_reset_registers("after reset with the output stalled");
+    run_clean_experiments(2, 33, 0.01);
+    finish_test();
+  endtask
+
+  task automatic test_reset_first_cycle();
+    logic [31:0] data;
+    bit error;
+    bit apb_done;
+    longint release_cycle;
+    longint apb_cycle;
+    check_final_syndrome = 1'b1;
+    run_clean_experiments(1, 22, 0.01);
+    wait_idle();
+
+    // Every port offers a transfer in the first cycle after reset
+    u_sink.stall_percent = 0;
+    u_sink.stall_window = 0;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    u_source.offer_in_reset = 1'b1;
+    send_noise_experiment(experiment_seed(5), 22, 0.01, 0.01);
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    apb_done = 1'b0;
+    fork
+      begin
+        u_apb.access_now(1'b0, REG_ID, 32'd0, 4'd0, data, error);
+        apb_cycle = cycle_count;
+        apb_done = 1'b1;
+      end
+    join_none
+    @(posedge clk);
+    release_cycle = cycle_count;
+    u_source.offer_in_reset = 1'b0;
+    wait_cycles(3);
+    if (u_source.first_accept_cycle != release_cycle) begin
+      fail($sformatf("first input beat taken at cycle %0d, reset ended for cycle %0d",
+                     u_source.first_accept_cycle, release_cycle));
+    end
+    if (!apb_done || apb_cycle != release_cycle + 1 || error || data != ID_VALUE) begin
+      fail($sformatf("APB read of ID in the first cycle after reset: done %0d at %0d, data %h, PSLVERR %0d",
+                     apb_done, apb_cycle, data, error));
+    end
+    u_sink.stall_percent = stall_percent;
+    u_sink.stall_window = stall_window;
+    finish_test();
+  endtask
+
+  // Register tests
+
+  task automatic test_regs_map();
+    logic [31:0] data;
+    bit error;
+    logic [7:0] unmapped[6];
+    logic [7:0] read_only[3];
+    cfg_t first_cfg;
+    cfg_t second_cfg;
+    check_final_syndrome = 1'b1;
+    check_reset_registers("out of reset");
+
+    // Address bits 1:0 are ignored
+    for (int k = 1; k < 4; k++) begin
+      u_apb.access(1'b0, REG_ID | 8'(k), 32'd0, 4'd0, data, error);
+      if (error || data != ID_VALUE) fail($sformatf("read of ID at offset %0d gave %h", k, data));
+    end
+
+    // Read-only registers ignore writes
+    read_only = '{REG_ID, REG_STATUS, REG_LATENCY_LAST};
+    foreach (read_only[k]) begin
+      u_apb.access(1'b1, read_only[k], 32'hFFFF_FFFF, 4'hF, data, error);
+      if (error) fail($sformatf("PSLVERR on a write to read-only %h", read_only[k]));
+    end
+    expect_reg(REG_ID, ID_VALUE, "ID after a write");
+    expect_reg(REG_STATUS, 32'd0, "STATUS after a write");
+    expect_reg(REG_LATENCY_LAST, 32'd0, "LATENCY_LAST after a write");
+
+    // CTRL byte lanes and fields
+    u_apb.write(REG_CTRL, 32'd0, 4'b0001);
+    expect_reg(REG_CTRL, 32'h100, "CTRL with lane 0 cleared");
+    u_apb.write(REG_CTRL, 32'd0, 4'b0010);
+    expect_reg(REG_CTRL, 32'h000, "CTRL with lane 1 cleared");
+    u_apb.write(REG_CTRL, 32'hFFFF_FFFF, 4'b1100);
+    expect_reg(REG_CTRL, 32'h000, "CTRL after a write to lanes 2 and 3");
+    u_apb.write(REG_CTRL, 32'hFFFF_FFFF, 4'b0001);
+    expect_reg(REG_CTRL, 32'h03F, "CTRL with lane 0 set");
+    u_apb.write(REG_CTRL, 32'hFFFF_FFFF, 4'b0010);
+    expect_reg(REG_CTRL, 32'h13F, "CTRL with lane 1 set");
+    for (int field = 0; field < 3; field++) begin
+      for (int value = 0; value < 4; value++) begin
+        u_apb.write(REG_CTRL, 32'(value) << (2 * field));
+        expect_reg(REG_CTRL, 32'(value) << (2 * field), "CTRL weight field");
+      end
+    end
+    u_apb.write(REG_CTRL, 32'hFFFF_FFC0);
+    expect_reg(REG_CTRL, 32'h100, "CTRL PRED_EN alone");
+    write_cfg(default_cfg());
+
+    // ERR_ENABLE and ERR_FLAGS
+    u_apb.write(REG_ERR_ENABLE, 32'hFFFF_FFFF);
+    expect_reg(REG_ERR_ENABLE, 32'hF, "ERR_ENABLE all set");
+    u_apb.write(REG_ERR_ENABLE, 32'd0, 4'b0000);
+    expect_reg(REG_ERR_ENABLE, 32'hF, "ERR_ENABLE after a write with no lanes");
+    u_apb.write(REG_ERR_ENABLE, 32'h5);
+    expect_reg(REG_ERR_ENABLE, 32'h5, "ERR_ENABLE pattern");
+    u_apb.write(REG_ERR_ENABLE, 32'd0);
+    u_apb.write(REG_ERR_FLAGS, 32'hFFFF_FFFF);
+    expect_reg(REG_ERR_FLAGS, 32'd0, "ERR_FLAGS after writing ones with nothing set");
+    if (irq) fail("irq high with no flag");
+
+    // Unmapped addresses answer with PSLVERR and zero data and change nothing
+    unmapped = '{8'h38, 8'h3C, 8'h40, 8'h7C, 8'h80, 8'hFC};
+    foreach (unmapped[k]) begin
+      u_apb.access(1'b0, unmapped[k], 32'd0, 4'd0, data, error);
+      if (!error || data != 32'd0) begin
+        fail($sformatf("read of unmapped %h: PSLVERR %0d data %h", unmapped[k], error, data));
+      end
+      u_apb.access(1'b1, unmapped[k], 32'hFFFF_FFFF, 4'hF, data, error);
+      if (!error) fail($sformatf("write to unmapped %h without PSLVERR", unmapped[k]));
+    end
+    expect_reg(REG_CTRL, CTRL_RESET, "CTRL after unmapped writes");
+    expect_reg(REG_ERR_ENABLE, 32'd0, "ERR_ENABLE after unmapped writes");
+    expect_reg(REG_ERR_FLAGS, 32'd0, "ERR_FLAGS after unmapped writes");
+
+    // Configurations reach the decoder (a field of 0 grows like 1)
+    first_cfg = '{weight_space: 2'd1, weight_time: 2'd3, weight_bound: 2'd2, predecoder_en: 1'b0};
+    second_cfg = '{weight_space: 2'd0, weight_time: 2'd0, weight_bound: 2'd0, predecoder_en: 1'b1};
+    write_cfg(first_cfg);
+    run_clean_experiments(1, 33, 0.01);
+    wait_idle();
+    write_cfg(second_cfg);
+    run_clean_experiments(1, 22, 0.01);
+    foreach (dut.u_tb_monitor.windows[k]) begin
+      cfg_t expected;
+      expected = (k < 2) ? first_cfg : second_cfg;
+      if (dut.u_tb_monitor.windows[k].cfg != expected) begin
+        fail($sformatf("window %0d decoded with %s, CTRL held %s", k,
+                       cfg_name(dut.u_tb_monitor.windows[k].cfg), cfg_name(expected)));
+      end
+    end
+    finish_test();
+  endtask
+
+  task automatic test_regs_status();
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    int latency_last;
+    int latency_max;
+    logic [31:0] value;
+    logic [7:0] counters[4];
+    check_final_syndrome = 1'b1;
+    expect_reg(REG_STATUS, 32'd0, "idle");
+
+    // Five rounds of an open experiment
+    noise_rounds(experiment_seed(0), 33, 0.01, 0.01, rows_x, rows_z);
+    push_rows(rows_x, rows_z, 0, 4, 1'b1);
+    wait_accepted_rounds(5);
+    wait_cycles(40);
+    expect_reg(REG_STATUS, 32'h0000_0502, "five rounds of an open experiment");
+    expect_reg(REG_BACKLOG_HWM, 32'd5, "backlog mark with five rounds held");
+    expect_reg(REG_ROUNDS, 32'd5, "five rounds stored");
+    expect_reg(REG_WINDOWS, 32'd0, "no window yet");
+    u_apb.write(REG_BACKLOG_HWM, 32'd0);
+    expect_reg(REG_BACKLOG_HWM, 32'd5, "backlog mark cleared to the current backlog");
+
+    // Rest of the experiment
+    push_rows(rows_x, rows_z, 5, 32, 1'b1);
+    wait_idle();
+    expect_reg(REG_STATUS, 32'd0, "idle after the experiment");
+    expect_reg(REG_ROUNDS, 32'd33, "33 rounds stored");
+    expect_reg(REG_WINDOWS, 32'd2, "two windows");
+    u_apb.read(REG_BACKLOG_HWM, value);
+    if (value < 32'd22 || value > 32'd33) fail($sformatf("BACKLOG_HWM %0d after 33 rounds", value));
+    latency_last = dut.u_tb_monitor.windows[$].latency;
+    latency_max = (dut.u_tb_monitor.windows[0].latency > latency_last) ?
+        dut.u_tb_monitor.windows[0].latency : latency_last;
+    expect_reg(REG_LATENCY_LAST, 32'(latency_last), "latency of the last window");
+    expect_reg(REG_LATENCY_HWM, 32'(latency_max), "longest latency");
+
+    // Read-clear registers, whatever the byte lanes
+    u_apb.write(REG_LATENCY_HWM, 32'd0, 4'b0000);
+    expect_reg(REG_LATENCY_HWM, 32'(latency_last), "latency mark cleared to the latest latency");
+    u_apb.write(REG_ROUNDS, 32'hFFFF_FFFF, 4'b0000);
+    expect_reg(REG_ROUNDS, 32'd0, "ROUNDS cleared");
+    u_apb.write(REG_WINDOWS, 32'd0);
+    expect_reg(REG_WINDOWS, 32'd0, "WINDOWS cleared");
+    u_apb.write(REG_BACKLOG_HWM, 32'd0);
+    expect_reg(REG_BACKLOG_HWM, 32'd0, "backlog mark cleared while idle");
+    counters = '{REG_OVERFLOWS, REG_FRAMING_ERRS, REG_SEQUENCE_ERRS, REG_CAPACITY_ERRS};
+    foreach (counters[k]) begin
+      u_apb.write(counters[k], 32'hFFFF_FFFF);
+      expect_reg(counters[k], 32'd0, "error counter after a clear");
+    end
+
+    // Counting resumes from zero
+    run_clean_experiments(1, 12, 0.01);
+    wait_idle();
+    expect_reg(REG_ROUNDS, 32'd12, "rounds after the clear");
+    expect_reg(REG_WINDOWS, 32'd1, "windows after the clear");
+    latency_max = (dut.u_tb_monitor.windows[$].latency > latency_last) ?
+        dut.u_tb_monitor.windows[$].latency : latency_last;
+    expect_reg(REG_LATENCY_LAST, 32'(dut.u_tb_monitor.windows[$].latency), "latest latency");
+    expect_reg(REG_LATENCY_HWM, 32'(latency_max), "latency mark after the clear");
+    finish_test();
+  endtask
+
+  // irq is expected one cycle after the register that changes it
+  task automatic check_irq_follows(bit expected, string what);
+    longint access_cycle;
+    access_cycle = u_apb.last_access_cycle;
+    if (cycle_count != access_cycle) fail("irq check must follow the access directly");
+    @(posedge clk);
+    if (irq != !expected) fail($sformatf("%s: irq changed in the cycle of the register write", what));
+    @(posedge clk);
+    if (irq != expected) fail($sformatf("%s: irq %0d one cycle after the register, expected %0d",
+                                        what, irq, expected));
+  endtask
+
+  task automatic wait_irq(bit expected, string what);
+    longint start;
+    start = cycle_count;
+    while (irq != expected) begin
+      @(posedge clk);
+      if (cycle_count - start > 200_000) fail($sformatf("%s: irq never went to %0d", what, expected));
+    end
+  endtask
+
+  task automatic test_regs_irq();
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    logic [31:0] flags;
+    check_final_syndrome = 1'b0;
+    noise_rounds(experiment_seed(0), 30, 0.01, 0.01, rows_x, rows_z);
+
+    // A flag with its enable clear leaves irq low
+    u_source.push_round(rows_x[0], rows_z[0], 1'b0, 1'b0, 1'b1, 1'b0);
+    wait_outputs();
+    wait_cycles(50);
+    expect_reg(REG_ERR_FLAGS, 32'h4, "sequence flag");
+    if (irq) fail("irq high with ERR_ENABLE clear");
+
+    // Enable, then clear the flag
+    u_apb.write(REG_ERR_ENABLE, 32'h4);
+    check_irq_follows(1'b1, "sequence enable set");
+    u_apb.write(REG_ERR_FLAGS, 32'h4);
+    check_irq_follows(1'b0, "sequence flag cleared");
+
+    // A W1C write without the byte lane leaves the flag
+    u_apb.write(REG_ERR_ENABLE, 32'h2);
+    push_rows(rows_x, rows_z, 0, 4, 1'b0);
+    push_malformed(rows_x[5], rows_z[5], 2, 1'b1, 2'b00);
+    wait_irq(1'b1, "framing error enabled");
+    expect_reg(REG_ERR_FLAGS, 32'h2, "framing flag");
+    u_apb.write(REG_ERR_FLAGS, 32'h2, 4'b0000);
+    expect_reg(REG_ERR_FLAGS, 32'h2, "framing flag after a write with no lanes");
+    if (!irq) fail("irq dropped without the flag being cleared");
+    u_apb.write(REG_ERR_FLAGS, 32'h2, 4'b0001);
+    check_irq_follows(1'b0, "framing flag cleared");
+
+    // Dropping the enable with the flag set
+    push_malformed(rows_x[6], rows_z[6], 4, 1'b0, 2'b00);
+    push_rows(rows_x, rows_z, 7, 29, 1'b1);
+    wait_irq(1'b1, "second framing error");
+    u_apb.write(REG_ERR_ENABLE, 32'h0);
+    check_irq_follows(1'b0, "framing enable cleared");
+    wait_outputs();
+    u_apb.write(REG_ERR_FLAGS, 32'hF);
+
+    // Overflow reaches irq
+    u_apb.write(REG_ERR_ENABLE, 32'h1);
+    u_sink.stall = 1'b1;
+    for (int e = 0; e < 40; e++) send_noise_experiment(experiment_seed(10 + e), 1, 0.01, 0.01);
+    wait_irq(1'b1, "overflow enabled");
+    u_apb.read(REG_ERR_FLAGS, flags);
+    if (!flags[FLAG_OVERFLOW]) fail($sformatf("irq high with ERR_FLAGS %h", flags));
+    u_sink.stall = 1'b0;
+    wait_idle();
+    u_apb.write(REG_ERR_FLAGS, 32'h1);
+    check_irq_follows(1'b0, "overflow flag cleared");
+    finish_test();
+  endtask
+
+  // Edge that takes the first beat of a stray round, and the edge of its sequence event
+  task automatic wait_stray_round(output longint first_beat, output longint event_edge);
+    longint start;
+    start = cycle_count;
+    first_beat = -1;
+    event_edge = -1;
+    while (event_edge < 0) begin
+      @(posedge clk);
+      if (s_axis_tvalid && s_axis_tready && first_beat < 0) first_beat = cycle_count;
+      if (dut.sequence_event && first_beat >= 0) event_edge = cycle_count;
+      if (cycle_count - start > 1000) fail("stray round gave no sequence event");
+    end
+  endtask
+
+  // A write that lands in the cycle of the sequence event of a stray round. The beats go back to
+  // back, so the event keeps its distance from the first beat.
+  task automatic write_on_sequence_event(logic [7:0] address, logic [31:0] value, int delay);
+    longint start;
+    logic [31:0] unused_data;
+    bit unused_error;
+    start = cycle_count;
+    do begin
+      @(posedge clk);
+      if (cycle_count - start > 1000) fail("stray round never sent");
+    end while (!(s_axis_tvalid && s_axis_tready));
+    wait_cycles(delay - 2);
+    u_apb.access_now(1'b1, address, value, 4'hF, unused_data, unused_error);
+    wait_cycles(4);
+    if (last_sequence_event != u_apb.last_access_cycle) begin
+      fail($sformatf("write at cycle %0d missed the sequence event at cycle %0d",
+                     u_apb.last_access_cycle, last_sequence_event));
+    end
+  endtask
+
+  task automatic test_regs_same_cycle();
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    longint first_beat;
+    longint event_edge;
+    int delay;
+    check_final_syndrome = 1'b1;
+    noise_rounds(experiment_seed(0), 3, 0.01, 0.01, rows_x, rows_z);
+
+    // Delay from a stray round's first beat to its sequence event
+    u_source.push_round(rows_x[0], rows_z[0], 1'b0, 1'b0, 1'b1, 1'b0);
+    wait_stray_round(first_beat, event_edge);
+    delay = int'(event_edge - first_beat);
+    $display("sequence event %0d cycles after the stray round's first beat", delay);
+    if (delay < 2) fail("the sequence event comes too soon after the beat to place a write on it");
+    u_apb.write(REG_ERR_FLAGS, 32'h4);
+    u_apb.write(REG_SEQUENCE_ERRS, 32'd0);
+    expect_reg(REG_ERR_FLAGS, 32'd0, "flags cleared");
+    expect_reg(REG_SEQUENCE_ERRS, 32'd0, "counter cleared");
+
+    // A flag set by an event and cleared in the same cycle stays set
+    u_source.push_round(rows_x[1], rows_z[1], 1'b0, 1'b0, 1'b1, 1'b0);
+    write_on_sequence_event(REG_ERR_FLAGS, 32'h4, delay);
+    expect_reg(REG_ERR_FLAGS, 32'h4, "flag cleared in the cycle of its event");
+    expect_reg(REG_SEQUENCE_ERRS, 32'd1, "counter after the second stray round");
+
+    // A counter written in the cycle of an event reads 1
+    u_source.push_round(rows_x[2], rows_z[2], 1'b0, 1'b0, 1'b1, 1'b0);
+    write_on_sequence_event(REG_SEQUENCE_ERRS, 32'd0, delay);
+    expect_reg(REG_SEQUENCE_ERRS, 32'd1, "counter cleared in the cycle of an event");
+
+    u_apb.write(REG_ERR_FLAGS, 32'hF);
+    run_clean_experiments(1, 12, 0.01);
+    finish_test();
+  endtask
+
+  task automatic test_regs_ctrl_midwindow();
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    cfg_t first_cfg;
+    cfg_t second_cfg;
+    logic [31:0] status;
+    longint start;
+    check_final_syndrome = 1'b1;
+    first_cfg = default_cfg();
+    second_cfg = '{weight_space: 2'd1, weight_time: 2'd3, weight_bound: 2'd1, predecoder_en: 1'b0};
+    noise_rounds(experiment_seed(0), 44, 0.01, 0.01, rows_x, rows_z);
+
+    push_rows(rows_x, rows_z, 0, 21, 1'b1);
+    start = cycle_count;
+    while (!dut.ctrl.basis_start) begin
+      @(posedge clk);
+      if (cycle_count - start > 100_000) fail("window 0 never started");
+    end
+    wait_cycles(int'(next_random(stimulus_state) % 40));
+    u_apb.read(REG_STATUS, status);
+    if (!status[0]) fail($sformatf("STATUS %h not busy while window 0 decodes", status));
+
+    // The model has decoded window 0 already, and window 1's trigger is not sent yet
+    write_cfg(second_cfg);
+    if (dut.u_tb_monitor.handoffs != 0) fail("window 0 finished before the CTRL write");
+    push_rows(rows_x, rows_z, 22, 43, 1'b1);
+    wait_outputs();
+    if (dut.u_tb_monitor.windows.size() != 3) fail("expected three windows");
+    if (dut.u_tb_monitor.windows[0].cfg != first_cfg) begin
+      fail($sformatf("window 0 decoded with %s", cfg_name(dut.u_tb_monitor.windows[0].cfg)));
+    end
+    for (int k = 1; k < 3; k++) begin
+      if (dut.u_tb_monitor.windows[k].cfg != second_cfg) begin
+        fail($sformatf("window %0d decoded with %s", k, cfg_name(dut.u_tb_monitor.windows[k].cfg)));
+      end
+    end
+    finish_test();
+  endtask
+
+  // Directed cases
+
+  task automatic test_case();
+    ufd_tb_case_file file;
+    cfg_t current_cfg;
+    check_final_syndrome = 1'b1;
+    file = new();
+    file.load(case_path);
+    current_cfg = default_cfg();
+    foreach (file.experiments[e]) begin
+      ufd_tb_case_experiment experiment;
+      int experiment_index;
+      int first_trailer;
+      int rounds;
+      frame_t injected_x;
+      frame_t injected_z;
+      trailer_t trailer;
+      string where;
+      experiment = file.experiments[e];
+      rounds = experiment.rounds;
+      where = $sformatf("%s experiment at line %0d", case_path, experiment.line);
+      if (experiment.cfg != current_cfg) begin
+        wait_idle();
+        write_cfg(experiment.cfg);
+        current_cfg = experiment.cfg;
+      end
+      experiment_index = int'(dut.u_tb_monitor.experiments_started);
+      first_trailer = trailers.size();
+      for (int r = 0; r < rounds; r++) begin
+        det_row_t row_x;
+        det_row_t row_z;
+        experiment.outcomes(r, row_x, row_z, injected_x, injected_z);
+        u_source.push_round(row_x, row_z, r == 0, r == rounds - 1, next_random(stimulus_state) % 2 == 0,
+                            r == rounds - 1);
+      end
+      wait_outputs();
+      if (trailers.size() != first_trailer + 1) fail($sformatf("%s: no single trailer", where));
+      trailer = trailers[first_trailer];
+      $display("%s: %0d rounds, %0d records, frame X %0d bits, frame Z %0d bits, flips X %0d Z %0d, status %h",
+               where, rounds, trailer.records, $countones(trailer.frame_x),
+               $countones(trailer.frame_z), trailer.flip_x, trailer.flip_z, trailer.status);
+
+      // The frame must undo the injected errors up to stabilizers
+      if (!trailer.status[TRAILER_CAPACITY]) begin
+        if (syndrome_of(BASIS_X, trailer.frame_x ^ injected_x) != '0 ||
+            syndrome_of(BASIS_Z, trailer.frame_z ^ injected_z) != '0) begin
+          fail($sformatf("%s: frame and injected errors differ by more than stabilizers", where));
+        end
+      end
+
+      foreach (experiment.expects[k]) begin
+        case_expect_t item;
+        frame_t frame;
+        frame_t injected;
+        string label;
+        item = experiment.expects[k];
+        frame = (item.basis == BASIS_X) ? trailer.frame_x : trailer.frame_z;
+        injected = (item.basis == BASIS_X) ? injected_x : injected_z;
+        label = $sformatf("%s line %0d", case_path, item.line);
+        case (item.kind)
+          EXPECT_LOGICAL: begin
+            bit flip;
+            flip = (item.basis == BASIS_X) ? trailer.flip_x : trailer.flip_z;
+            if (flip != 1'(item.value)) begin
+              fail($sformatf("%s: logical outcome %0d, expected %0d", label, flip, item.value));
+            end
+          end
+          EXPECT_CORRECTED: begin
+            if (logical_parity(item.basis, frame ^ injected)) begin
+              fail($sformatf("%s: basis %s has a logical error", label, basis_name(item.basis)));
+            end
+          end
+          EXPECT_FRAME_ZERO: begin
+            if (frame != '0) fail($sformatf("%s: frame %h is not empty", label, frame));
+          end
+          EXPECT_FRAME_INJECTED: begin
+            if (frame != injected) begin
+              fail($sformatf("%s: frame %h, injected %h", label, frame, injected));
+            end
+          end
+          EXPECT_WINDOWS: begin
+            int count;
+            count = 0;
+            foreach (dut.u_tb_monitor.windows[w]) begin
+              if (dut.u_tb_monitor.windows[w].experiment == experiment_index) count++;
+            end
+            if (count != item.value) begin
+              fail($sformatf("%s: %0d windows, expected %0d", label, count, item.value));
+            end
+          end
+          EXPECT_CARRY: begin
+            bit found;
+            found = 1'b0;
+            foreach (dut.u_tb_monitor.carries[c]) begin
+              carry_record_t record;
+              record = dut.u_tb_monitor.carries[c];
+              if (record.experiment == experiment_index && record.window == item.window &&
+                  record.basis == item.basis) begin
+                found = 1'b1;
+                if (record.carry != item.carry) begin
+                  fail($sformatf("%s: carry %h, expected %h", label, record.carry, item.carry));
+                end
+              end
+            end
+            if (!found) fail($sformatf("%s: window %0d applied no carry", label, item.window));
+          end
+          default: fail($sformatf("%s: expectation not handled", label));
+        endcase
+      end
+    end
+    finish_test();
+  endtask
+
+  // Latency at one round per microsecond
+
+  function automatic int decode_cycles(window_record_t record);
+    return int'(record.handoff_cycle - record.start_cycle);
+  endfunction
+
+  function automatic string window_shape(window_record_t record);
+    return $sformatf({"waited %0d and decoded in %0d, defects X %0d Z %0d, growth steps X %0d ",
+                      "Z %0d, fusions applied X %0d Z %0d, queued X %0d Z %0d"},
+                     int'(record.start_cycle - record.trigger_cycle), decode_cycles(record),
+                     record.defects[0], record.defects[1], record.steps[0], record.steps[1],
+                     record.unions[0], record.unions[1], record.queued[0], record.queued[1]);
+  endfunction
+
+  task automatic test_latency();
+    int sent;
+    int index;
+    int latencies[$];
+    int histogram[int];
+    int sorted[$];
+    int percentile;
+    int worst;
+    int slowest;
+    int over_limit;
+    window_record_t record;
+    longint window_cycles;
+    logic [31:0] value;
+    check_final_syndrome = 1'b1;
+    sent = 0;
+    index = 0;
+    while (sent < total_rounds) begin
+      int rounds;
+      rounds = (total_rounds - sent < experiment_rounds) ? total_rounds - sent : experiment_rounds;
+      send_noise_experiment(experiment_seed(index), rounds, p_data, q_measure);
+      sent += rounds;
+      index++;
+      throttle(4096);
+    end
+    wait_outputs();
+
+    foreach (dut.u_tb_monitor.windows[k]) latencies.push_back(dut.u_tb_monitor.windows[k].latency);
+    if (latencies.size() == 0) fail("no window was decoded");
+    sorted = latencies;
+    sorted.sort();
+    percentile = sorted[(latencies.size() * 999 + 999) / 1000 - 1];
+    worst = 0;
+    foreach (latencies[k]) begin
+      histogram[latencies[k] / 32]++;
+      if (latencies[k] > latencies[worst]) worst = k;
+    end
+
+    $display("latency: %0d rounds in %0d experiments of up to %0d rounds, p = q = %.4f, one round every %0d cycles",
+             total_rounds, index, experiment_rounds, p_data, CYCLES_PER_ROUND);
+    $display("latency: %0d windows, trigger round stored to hand-off, in cycles", latencies.size());
+    $display("  bin (cycles)   windows");
+    foreach (histogram[bin]) begin
+      $display("  %5d-%-5d   %0d", bin * 32, bin * 32 + 31, histogram[bin]);
+    end
+    $display("latency: median %0d, 99.9th percentile %0d, maximum %0d (limit 704)",
+             sorted[sorted.size() / 2], percentile, sorted[$]);
+    over_limit = 0;
+    slowest = 0;
+    foreach (dut.u_tb_monitor.windows[k]) begin
+      if (latencies[k] > 704) over_limit++;
+      if (decode_cycles(dut.u_tb_monitor.windows[k]) >
+          decode_cycles(dut.u_tb_monitor.windows[slowest])) begin
+        slowest = k;
+      end
+    end
+    $display("latency: %0d windows (%.2f %%) over 704 cycles", over_limit,
+             100.0 * over_limit / latencies.size());
+    record = dut.u_tb_monitor.windows[worst];
+    $display("latency: worst window is experiment %0d window %0d, %0d cycles: %s",
+             record.experiment, record.window, record.latency, window_shape(record));
+    record = dut.u_tb_monitor.windows[slowest];
+    $display("latency: slowest decode is experiment %0d window %0d, %0d cycles: %s",
+             record.experiment, record.window, decode_cycles(record), window_shape(record));
+    window_cycles = dut.u_tb_monitor.window_cycles;
+    if (window_cycles == 0) window_cycles = 1;
+    $display("phases: extraction %0d, scans %0d, drains %0d, waiting for peel %0d, waiting for hand-off %0d, of %0d decode cycles",
+             dut.u_tb_monitor.extract_cycles, dut.u_tb_monitor.scan_cycles,
+             dut.u_tb_monitor.drain_cycles, dut.u_tb_monitor.peel_cycles,
+             dut.u_tb_monitor.handoff_wait_cycles, dut.u_tb_monitor.window_cycles);
+    $display("phases: extraction %.1f %%, scans %.1f %%, drains %.1f %%, waiting for peel %.1f %%",
+             100.0 * dut.u_tb_monitor.extract_cycles / window_cycles,
+             100.0 * dut.u_tb_monitor.scan_cycles / window_cycles,
+             100.0 * dut.u_tb_monitor.drain_cycles / window_cycles,
+             100.0 * dut.u_tb_monitor.peel_cycles / window_cycles);
+    $display("latency: s_axis_tready low in %0d cycles", u_source.ready_low_cycles);
+    u_apb.read(REG_LATENCY_HWM, value);
+    $display("latency: LATENCY_HWM reads %0d", value);
+    if (int'(value) != sorted[$]) fail($sformatf("LATENCY_HWM %0d, longest measured %0d", value, sorted[$]));
+    if (u_source.ready_low_cycles != 0) fail("s_axis_tready dropped at one round per microsecond");
+    if (percentile > 704) fail($sformatf("99.9th percentile latency %0d cycles exceeds 704", percentile));
+    finish_test();
+  endtask
+
+  // Accuracy against the global decoder
+
+  function automatic void wilson(int failures, int trials, output real low, output real high);
+    real z;
+    real rate;
+    real center;
+    real half;
+    z = 1.96;
+    rate = real'(failures) / trials;
+    center = (rate + z * z / (2.0 * trials)) / (1.0 + z * z / trials);
+    half = z * $sqrt(rate * (1.0 - rate) / trials + z * z / (4.0 * trials * trials)) /
+        (1.0 + z * z / trials);
+    low = center - half;
+    high = center + half;
+  endfunction
+
+  function automatic void print_rate(string label, int failures, int trials);
+    real low;
+    real high;
+    wilson(failures, trials, low, high);
+    $display("  %-22s %6d / %-6d  %.5f  [%.5f, %.5f]", label, failures, trials,
+             real'(failures) / trials, low, high);
+  endfunction
+
+  task automatic test_accuracy();
+    bit truth[$][2];
+    bit global_flip[$][2];
+    int block_fails[3];
+    int global_fails[3];
+    real ratio;
+    check_final_syndrome = 1'b1;
+    for (int e = 0; e < experiments; e++) begin
+      bit truth_row[2];
+      bit global_row[2];
+      send_noise_experiment(experiment_seed(e), 33, p_data, q_measure);
+      for (int b = 0; b < 2; b++) begin
+        truth_row[b] = ufd_noise_logical(b) != 0;
+        global_row[b] = ufd_global_decode(b) != 0;
+      end
+      truth.push_back(truth_row);
+      global_flip.push_back(global_row);
+      throttle(4096);
+    end
+    wait_outputs();
+    if (trailers.size() != experiments) begin
+      fail($sformatf("%0d trailers for %0d experiments", trailers.size(), experiments));
+    end
+
+    block_fails = '{0, 0, 0};
+    global_fails = '{0, 0, 0};
+    for (int e = 0; e < experiments; e++) begin
+      bit block_fail[2];
+      bit global_fail[2];
+      block_fail[0] = trailers[e].flip_x != truth[e][0];
+      block_fail[1] = trailers[e].flip_z != truth[e][1];
+      global_fail[0] = global_flip[e][0] != truth[e][0];
+      global_fail[1] = global_flip[e][1] != truth[e][1];
+      for (int b = 0; b < 2; b++) begin
+        block_fails[b] += int'(block_fail[b]);
+        global_fails[b] += int'(global_fail[b]);
+      end
+      block_fails[2] += int'(block_fail[0] || block_fail[1]);
+      global_fails[2] += int'(global_fail[0] || global_fail[1]);
+    end
+
+    $display("accuracy: %0d experiments of 33 rounds, p = q = %.4f, logical failures", experiments,
+             p_data);
+    $display("  %-22s %15s  %-7s  95 %% interval (Wilson)", "decoder and basis", "failures", "rate");
+    print_rate("block, basis X", block_fails[0], experiments);
+    print_rate("block, basis Z", block_fails[1], experiments);
+    print_rate("block, either basis", block_fails[2], experiments);
+    print_rate("global, basis X", global_fails[0], experiments);
+    print_rate("global, basis Z", global_fails[1], experiments);
+    print_rate("global, either basis", global_fails[2], experiments);
+    if (global_fails[2] == 0) begin
+      $display("accuracy: the global decoder made no error, so the ratio is undefined");
+      if (block_fails[2] != 0) fail("the block failed where the global decoder never did");
+    end else begin
+      ratio = real'(block_fails[2]) / global_fails[2];
+      $display("accuracy: ratio of the combined failure rates (block / global) %.3f, limit 1.15",
+               ratio);
+      if (ratio > 1.15) fail($sformatf("failure rate ratio %.3f exceeds 1.15", ratio));
+    end
+    finish_test();
+  endtask
+
+  // Test selection
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("experiments=%d", experiments)) experiments = 20;
+    if (!$value$plusargs("min_rounds=%d", min_rounds)) min_rounds = 1;
+    if (!$value$plusargs("max_rounds=%d", max_rounds)) max_rounds = 22;
+    if (!$value$plusargs("rounds=%d", total_rounds)) total_rounds = 2000;
+    if (!$value$plusargs("exp_rounds=%d", experiment_rounds)) experiment_rounds = 1000;
+    if (!$value$plusargs("p=%f", p_data)) p_data = 0.01;
+    if (!$value$plusargs("q=%f", q_measure)) q_measure = p_data;
+    if (!$value$plusargs("pred=%d", pred)) pred = -1;
+    if (!$value$plusargs("weights=%s", weights)) weights = "";
+    random_weights = $test$plusargs("random_weights");
+    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 0;
+    paced = $test$plusargs("paced");
+    if (!$value$plusargs("case=%s", case_path)) case_path = "";
+    if (!$value$plusargs("variant=%s", variant)) variant = "";
+    if (!$value$plusargs("reset_event=%s", reset_event)) reset_event = "";
+    if (!$value$plusargs("reset_nth=%d", reset_nth)) reset_nth = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 200_000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400_000_000;
+    if (min_rounds < 1 || max_rounds < min_rounds) fail("bad +min_rounds/+max_rounds");
+
+    // The stream modules set their defaults at time 0, so configure them after that
+    #1;
+    stimulus_state = mix_seed(seed, 4);
+    check_final_syndrome = 1'b0;
+    ufd_tb_continue_on_error();
+    u_source.configure(seed, gap_percent, paced);
+    u_sink.configure(seed, stall_percent, stall_window);
+    u_apb.configure(seed);
+    $display("test %s, seed %0d", test_name, seed);
+
+    apply_reset(10);
+
+    if (pred >= 0 || weights.len() != 0) begin
+      cfg_t cfg;
+      cfg = default_cfg();
+      if (pred >= 0) cfg.predecoder_en = 1'(pred);
+      if (weights.len() != 0) begin
+        if (weights.len() != 3) fail("+weights takes three digits");
+        cfg.weight_space = 2'(weights.substr(0, 0).atoi());
+        cfg.weight_time = 2'(weights.substr(1, 1).atoi());
+        cfg.weight_bound = 2'(weights.substr(2, 2).atoi());
+      end
+      write_cfg(cfg);
+      $display("configuration: %s", cfg_name(cfg));
+    end
+
+    case (test_name)
+      "random": test_random();
+      "back_to_back": test_back_to_back();
+      "backpressure": test_backpressure();
+      "final_inflight": test_final_inflight();
+      "framing": test_framing();
+      "sequence": test_sequence();
+      "capacity": test_capacity();
+      "reset_idle": test_reset_idle();
+      "reset_phase": test_reset_phase();
+      "reset_carry": test_reset_carry();
+      "reset_stalled": test_reset_stalled();
+      "reset_first_cycle": test_reset_first_cycle();
+      "regs_map": test_regs_map();
+      "regs_status": test_regs_status();
+      "regs_irq": test_regs_irq();
+      "regs_ctrl_midwindow": test_regs_ctrl_midwindow();
+      "regs_same_cycle": test_regs_same_cycle();
+      "case": test_case();
+      "latency": test_latency();
+      "accuracy": test_accuracy();
+      default: fail($sformatf("unknown test '%s'", test_name));
+    endcase
+  end
+
+endmodule
+
+bind ufd_top ufd_tb_window_monitor u_tb_monitor (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .round_bus (round_bus),
+  .ctrl      (ctrl),
+  .row_bus   (row_bus),
+  .seed_bus  (seed_bus),
+  .match_push(match_push),
+  .scan_push (scan_push),
+  .attach_bus(attach_bus),
+  .union_bus (union_bus),
+  .toggle_bus(toggle_bus),
+  .handoff   (handoff)
+);

@@ -1,0 +1,557 @@
+// Union-find forest over the vertex table, with the serialized union drain and the active count.
+// Seeds and attaches write their words directly, and finds walk the table through a pool of
+// eight slots that share one read pipeline, answer in request order and split paths with writes
+// in spare port cycles. The drain pushes the two ends of each fusion through the same slots, then
+// writes the union into the two roots before it lets the next fusion's finds onto the port.
+module ufd_forest
+  import ufd_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+          ufd_ctrl_if.forest   ctrl,
+          ufd_seed_if.forest   seed_in,
+          ufd_attach_if.forest attach_in,
+          ufd_find_if.server   find,
+          ufd_fusion_if.sink   fusion_in,
+          ufd_union_if.source  union_out
+);
+
+  localparam int unsigned FIND_SLOTS = 8;
+  localparam int unsigned FIND_INDEX_W = $clog2(FIND_SLOTS);
+  localparam int unsigned SPLIT_DEPTH = 2;
+  localparam int unsigned SPLIT_INDEX_W = $clog2(SPLIT_DEPTH);
+  localparam logic [FIND_INDEX_W:0] SLOT_LIMIT = (FIND_INDEX_W + 1)'(FIND_SLOTS);
+  localparam logic [SPLIT_INDEX_W:0] SPLIT_LIMIT = (SPLIT_INDEX_W + 1)'(SPLIT_DEPTH);
+
+  typedef logic [VERTEX_WORD_W-1:0] word_t;
+  typedef logic [FIND_INDEX_W-1:0] slot_index_t;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_READ,
+    SLOT_WAIT,
+    SLOT_DONE
+  } slot_state_e;
+
+  // A slot walks toward the root from vertex, and child is the vertex it read before that
+  typedef struct packed {
+    slot_state_e       state;
+    logic              drain;
+    vertex_t           vertex;
+    logic              has_child;
+    vertex_t           child;
+    logic [RANK_W-1:0] rank;
+    logic              parity;
+    logic              boundary;
+  } find_slot_t;
+
+  typedef struct packed {
+    vertex_t target;
+    vertex_t parent;
+  } split_t;
+
+  typedef enum logic [1:0] {
+    FUSION_EMPTY,
+    FUSION_FIND_FAR,
+    FUSION_UNITE
+  } fusion_phase_e;
+
+  localparam word_t BOUNDARY_WORD = root_word('0, 1'b0, 1'b1);
+  localparam word_t FULL_MASK = '1;
+
+  logic                                flush;
+
+  // Vertex table port
+  logic                                mem_en;
+  logic                                mem_we;
+  vertex_t                             mem_addr;
+  word_t                               mem_wdata;
+  word_t                               mem_rdata;
+
+  logic                                write_now;
+  vertex_t                             write_addr;
+  word_t                               write_data;
+  logic                                read_now;
+  vertex_t                             read_addr;
+
+  // Find slots
+  find_slot_t                          slots                 [ FIND_SLOTS];
+  slot_index_t                         head_q;
+  slot_index_t                         tail_q;
+  logic          [     FIND_INDEX_W:0] occupancy_q;
+  logic                                alloc;
+  logic                                alloc_drain;
+  vertex_t                             alloc_vertex;
+  logic                                find_accept;
+  logic                                find_respond;
+  logic          [                1:0] release_count;
+
+  logic          [     FIND_SLOTS-1:0] read_mask;
+  logic          [     FIND_SLOTS-1:0] read_rotated;
+  logic                                slot_read_any;
+  slot_index_t                         slot_read_offset;
+  slot_index_t                         slot_read_pick;
+  logic                                slot_grant;
+  logic                                bypass_grant;
+
+  // Read pipeline: address cycle, data cycle, then the step on the registered word
+  logic                                issue_valid_q;
+  slot_index_t                         issue_slot_q;
+  vertex_t                             issue_vertex_q;
+  logic                                word_valid_q;
+  slot_index_t                         word_slot_q;
+  vertex_t                             word_vertex_q;
+  word_t                               word_raw_q;
+  logic                                last_write_valid_q;
+  vertex_t                             last_write_addr_q;
+  word_t                               last_write_data_q;
+
+  word_t                               step_word;
+  logic                                step_valid;
+  logic                                step_root;
+  vertex_t                             step_parent;
+  logic                                step_continue;
+  vertex_t                             step_child;
+  logic                                step_has_child;
+
+  // Path splitting writes
+  split_t                              split_queue           [SPLIT_DEPTH];
+  logic          [  SPLIT_INDEX_W-1:0] split_head_q;
+  logic          [    SPLIT_INDEX_W:0] split_count_q;
+  logic                                split_request;
+  logic                                split_full;
+  logic                                split_grant;
+  logic                                split_urgent;
+  logic                                split_idle;
+  logic                                split_push;
+  split_t                              split_front;
+
+  // Drain
+  logic                                drain_running_q;
+  logic                                drain_done_q;
+  logic                                next_valid_q;
+  edge_ref_t                           next_fusion_q;
+  vertex_t                             next_far_q;
+  fusion_phase_e                       phase_q;
+  edge_ref_t                           current_fusion_q;
+  vertex_t                             current_far_q;
+  logic                                fusion_pop;
+  vertex_t                             fusion_far;
+  logic                                start_near;
+  logic                                submit_far;
+  logic                                drain_idle;
+
+  // Union of the two roots at the head of the slots
+  vertex_t                             near_root;
+  logic          [         RANK_W-1:0] near_rank;
+  logic                                near_parity;
+  logic                                near_boundary;
+  vertex_t                             far_root;
+  logic          [         RANK_W-1:0] far_rank;
+  logic                                far_parity;
+  logic                                far_boundary;
+  logic                                both_done;
+  logic                                unite_ready;
+  logic                                same_root;
+  logic                                drop_go;
+  logic                                union_go;
+  logic                                far_wins;
+  vertex_t                             winner_vertex;
+  vertex_t                             loser_vertex;
+  logic          [         RANK_W-1:0] merged_rank;
+  logic                                merged_parity;
+  logic                                merged_boundary;
+  logic                                winner_pending_q;
+  vertex_t                             winner_vertex_q;
+  word_t                               winner_word_q;
+  logic                                union_write;
+
+  // Union output and active count
+  logic                                union_valid_q;
+  edge_ref_t                           union_fusion_q;
+  logic                                union_near_parity_q;
+  logic                                union_near_boundary_q;
+  logic                                union_far_parity_q;
+  logic                                union_far_boundary_q;
+  logic          [CLUSTER_COUNT_W-1:0] active_q;
+  logic                                near_active;
+  logic                                far_active;
+  logic                                merged_active;
+
+  assign flush = ctrl.basis_abort;
+
+  ufd_sram_sp #(
+      .DEPTH(VERTEX_TABLE_DEPTH),
+      .WIDTH(VERTEX_WORD_W)
+  ) u_vertex_table (
+      .clk  (clk),
+      .en   (mem_en),
+      .we   (mem_we),
+      .addr (mem_addr),
+      .wdata(mem_wdata),
+      .wmask(FULL_MASK),
+      .rdata(mem_rdata)
+  );
+
+  // Seed and attach acceptance
+  assign union_write = union_go || winner_pending_q;
+  assign seed_in.forest_ready = !flush && !ctrl.basis_start && !union_write;
+  assign attach_in.forest_ready = !flush && !ctrl.basis_start && !union_write && !seed_in.valid;
+
+  // Step on the registered word; writes of this and the previous cycle are forwarded
+  always_comb begin
+    step_word = word_raw_q;
+    if (last_write_valid_q && (last_write_addr_q == word_vertex_q)) begin
+      step_word = last_write_data_q;
+    end
+    if (write_now && (write_addr == word_vertex_q)) begin
+      step_word = write_data;
+    end
+  end
+
+  assign step_valid = word_valid_q && !flush;
+  assign step_root = word_is_root(step_word);
+  assign step_parent = word_parent(step_word);
+  assign step_continue = step_valid && !step_root;
+  assign step_child = slots[word_slot_q].child;
+  assign step_has_child = slots[word_slot_q].has_child;
+  assign split_request = step_continue && step_has_child;
+
+  // Oldest slot waiting for a read
+  always_comb begin
+    for (int i = 0; i < int'(FIND_SLOTS); i++) begin
+      read_mask[i] = slots[i].state == SLOT_READ;
+    end
+    read_rotated = FIND_SLOTS'({read_mask, read_mask} >> head_q);
+    slot_read_any = |read_rotated;
+    slot_read_offset = '0;
+    for (int i = int'(FIND_SLOTS) - 1; i >= 0; i--) begin
+      if (read_rotated[i]) begin
+        slot_read_offset = slot_index_t'(i);
+      end
+    end
+    slot_read_pick = head_q + slot_read_offset;
+  end
+
+  // Port writes, highest priority first
+  assign split_full  = split_count_q == SPLIT_LIMIT;
+  assign split_front = split_queue[split_head_q];
+
+  always_comb begin
+    write_now = 1'b0;
+    write_addr = BOUNDARY_VERTEX;
+    write_data = BOUNDARY_WORD;
+    split_urgent = 1'b0;
+    if (flush) begin
+      write_now = 1'b0;
+    end else if (ctrl.basis_start) begin
+      write_now = 1'b1;
+    end else if (union_go) begin
+      write_now  = 1'b1;
+      write_addr = loser_vertex;
+      write_data = child_word(winner_vertex);
+    end else if (winner_pending_q) begin
+      write_now  = 1'b1;
+      write_addr = winner_vertex_q;
+      write_data = winner_word_q;
+    end else if (seed_in.fire) begin
+      write_now  = 1'b1;
+      write_addr = seed_in.vertex;
+      write_data = root_word('0, 1'b1, 1'b0);
+    end else if (attach_in.fire) begin
+      write_now  = 1'b1;
+      write_addr = attach_in.vertex;
+      write_data = child_word(attach_in.root);
+    end else if (split_full) begin
+      write_now = 1'b1;
+      write_addr = split_front.target;
+      write_data = child_word(split_front.parent);
+      split_urgent = 1'b1;
+    end
+  end
+
+  // Reads take the cycles left over. A splitting write that is not urgent waits for a cycle
+  // without a step, so that the step never needs it forwarded.
+  always_comb begin
+    bypass_grant = 1'b0;
+    slot_grant = 1'b0;
+    split_idle = 1'b0;
+    read_now = 1'b0;
+    read_addr = step_parent;
+    if (flush || write_now) begin
+      read_now = 1'b0;
+    end else if (step_continue) begin
+      bypass_grant = 1'b1;
+      read_now = 1'b1;
+    end else if (slot_read_any) begin
+      slot_grant = 1'b1;
+      read_now   = 1'b1;
+      read_addr  = slots[slot_read_pick].vertex;
+    end else if (!step_valid && (split_count_q != 0)) begin
+      split_idle = 1'b1;
+    end
+  end
+
+  assign split_grant = split_urgent || split_idle;
+
+  always_comb begin
+    mem_en = write_now || read_now || split_idle;
+    mem_we = write_now || split_idle;
+    mem_addr = read_addr;
+    mem_wdata = write_data;
+    if (write_now) begin
+      mem_addr = write_addr;
+    end else if (split_idle) begin
+      mem_addr  = split_front.target;
+      mem_wdata = child_word(split_front.parent);
+    end
+  end
+
+  // Read pipeline registers
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      issue_valid_q <= 1'b0;
+      word_valid_q <= 1'b0;
+      last_write_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= read_now;
+      word_valid_q <= issue_valid_q;
+      last_write_valid_q <= mem_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_now) begin
+      issue_slot_q   <= bypass_grant ? word_slot_q : slot_read_pick;
+      issue_vertex_q <= read_addr;
+    end
+    if (issue_valid_q) begin
+      word_slot_q <= issue_slot_q;
+      word_vertex_q <= issue_vertex_q;
+      word_raw_q <= mem_rdata;
+    end
+    if (mem_we) begin
+      last_write_addr_q <= mem_addr;
+      last_write_data_q <= mem_wdata;
+    end
+  end
+
+  // Slot allocation: finds from growth during a scan, the two ends of a fusion in a drain
+  assign find.req_ready = !flush && !drain_running_q && (occupancy_q < SLOT_LIMIT);
+  assign find_accept = find.req_valid && find.req_ready;
+  assign alloc = find_accept || start_near || submit_far;
+  assign alloc_drain = !find_accept;
+  assign alloc_vertex = find_accept ? find.req_vertex :
+      submit_far ? current_far_q : next_fusion_q.vertex;
+
+  // Responses leave from the head slot in request order
+  assign find.rsp_valid = !flush && (slots[head_q].state == SLOT_DONE) && !slots[head_q].drain;
+  assign find.rsp_root = slots[head_q].vertex;
+  assign find.rsp_parity = slots[head_q].parity;
+  assign find.rsp_boundary = slots[head_q].boundary;
+  assign find_respond = find.rsp_valid;
+  assign release_count = find_respond ? 2'd1 : (drop_go || union_go) ? 2'd2 : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int i = 0; i < int'(FIND_SLOTS); i++) begin
+        slots[i].state <= SLOT_FREE;
+      end
+      head_q <= '0;
+      tail_q <= '0;
+      occupancy_q <= '0;
+    end else begin
+      if (slot_grant) begin
+        slots[slot_read_pick].state <= SLOT_WAIT;
+      end
+
+      if (step_valid) begin
+        if (step_root) begin
+          slots[word_slot_q].state <= SLOT_DONE;
+          slots[word_slot_q].rank <= word_rank(step_word);
+          slots[word_slot_q].parity <= word_parity(step_word);
+          slots[word_slot_q].boundary <= word_boundary(step_word);
+        end else begin
+          slots[word_slot_q].state <= bypass_grant ? SLOT_WAIT : SLOT_READ;
+          slots[word_slot_q].child <= word_vertex_q;
+          slots[word_slot_q].has_child <= 1'b1;
+          slots[word_slot_q].vertex <= step_parent;
+        end
+      end
+
+      if (release_count != 0) begin
+        slots[head_q].state <= SLOT_FREE;
+      end
+      if (release_count == 2) begin
+        slots[head_q+1'b1].state <= SLOT_FREE;
+      end
+      head_q <= head_q + slot_index_t'(release_count);
+
+      if (alloc) begin
+        slots[tail_q].state <= SLOT_READ;
+        slots[tail_q].drain <= alloc_drain;
+        slots[tail_q].vertex <= alloc_vertex;
+        slots[tail_q].has_child <= 1'b0;
+        tail_q <= tail_q + 1'b1;
+      end
+
+      occupancy_q <= occupancy_q + (FIND_INDEX_W + 1)'(alloc) - (FIND_INDEX_W + 1)'(release_count);
+    end
+  end
+
+  // Splitting queue. A request that finds it full is dropped, which only leaves a longer path.
+  assign split_push = split_request && (!split_full || split_grant);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || ctrl.basis_start) begin
+      split_head_q  <= '0;
+      split_count_q <= '0;
+    end else begin
+      if (split_push) begin
+        split_queue[split_head_q+SPLIT_INDEX_W'(split_count_q)] <= '{
+            target: step_child,
+            parent: step_parent
+        };
+      end
+      if (split_grant) begin
+        split_head_q <= split_head_q + 1'b1;
+      end
+      split_count_q <= split_count_q + (SPLIT_INDEX_W + 1)'(split_push)
+          - (SPLIT_INDEX_W + 1)'(split_grant);
+    end
+  end
+
+  // Drain: prefetch the next fusion and its far end
+  assign fusion_in.ready = !flush && drain_running_q && !next_valid_q;
+  assign fusion_pop = fusion_in.valid && fusion_in.ready;
+  assign fusion_far = edge_far_end(
+      ctrl.ctx.basis, fusion_in.entry.vertex, fusion_in.entry.dir, ctrl.ctx.layers
+  );
+
+  // The head two slots hold the near and far ends once both walks are done
+  assign near_root = slots[head_q].vertex;
+  assign near_rank = slots[head_q].rank;
+  assign near_parity = slots[head_q].parity;
+  assign near_boundary = slots[head_q].boundary;
+  assign far_root = slots[head_q+1'b1].vertex;
+  assign far_rank = slots[head_q+1'b1].rank;
+  assign far_parity = slots[head_q+1'b1].parity;
+  assign far_boundary = slots[head_q+1'b1].boundary;
+  assign both_done = (slots[head_q].state == SLOT_DONE) && (slots[head_q+1'b1].state == SLOT_DONE);
+  assign unite_ready = !flush && !ctrl.basis_start && (phase_q == FUSION_UNITE) && both_done;
+  assign same_root = near_root == far_root;
+  assign drop_go = unite_ready && same_root;
+  assign union_go = unite_ready && !same_root && !union_valid_q;
+
+  // Higher rank wins, and on a tie the far end's root becomes the parent
+  assign far_wins = far_rank >= near_rank;
+  assign winner_vertex = far_wins ? far_root : near_root;
+  assign loser_vertex = far_wins ? near_root : far_root;
+  assign merged_rank = (far_rank == near_rank) ? far_rank + 1'b1 : far_wins ? far_rank : near_rank;
+  assign merged_parity = near_parity ^ far_parity;
+  assign merged_boundary = near_boundary || far_boundary;
+
+  // The next fusion's near find may start in the cycle of a union, because its read
+  // cannot reach the port before both root writes have gone in
+  assign start_near = !flush && drain_running_q && next_valid_q
+      && (((phase_q == FUSION_EMPTY) && (occupancy_q == 0)) || drop_go || union_go);
+  assign submit_far = !flush && (phase_q == FUSION_FIND_FAR);
+  assign drain_idle = drain_running_q && (phase_q == FUSION_EMPTY) && !next_valid_q
+      && !fusion_in.valid && !union_valid_q && !winner_pending_q && (occupancy_q == 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      drain_running_q <= 1'b0;
+      drain_done_q <= 1'b0;
+      next_valid_q <= 1'b0;
+      phase_q <= FUSION_EMPTY;
+      winner_pending_q <= 1'b0;
+    end else begin
+      drain_done_q <= drain_idle;
+      if (ctrl.drain_start) begin
+        drain_running_q <= 1'b1;
+      end else if (drain_idle) begin
+        drain_running_q <= 1'b0;
+      end
+
+      if (fusion_pop) begin
+        next_valid_q <= 1'b1;
+      end else if (start_near) begin
+        next_valid_q <= 1'b0;
+      end
+
+      if (start_near) begin
+        phase_q <= FUSION_FIND_FAR;
+      end else if (submit_far) begin
+        phase_q <= FUSION_UNITE;
+      end else if (drop_go || union_go) begin
+        phase_q <= FUSION_EMPTY;
+      end
+
+      winner_pending_q <= union_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fusion_pop) begin
+      next_fusion_q <= fusion_in.entry;
+      next_far_q <= fusion_far;
+    end
+    if (start_near) begin
+      current_fusion_q <= next_fusion_q;
+      current_far_q <= next_far_q;
+    end
+    if (union_go) begin
+      winner_vertex_q <= winner_vertex;
+      winner_word_q   <= root_word(merged_rank, merged_parity, merged_boundary);
+    end
+  end
+
+  assign ctrl.drain_done = drain_done_q;
+
+  // Applied fusions to the peel unit
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      union_valid_q <= 1'b0;
+    end else if (union_go) begin
+      union_valid_q <= 1'b1;
+    end else if (union_out.ready) begin
+      union_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (union_go) begin
+      union_fusion_q <= current_fusion_q;
+      union_near_parity_q <= near_parity;
+      union_near_boundary_q <= near_boundary;
+      union_far_parity_q <= far_parity;
+      union_far_boundary_q <= far_boundary;
+    end
+  end
+
+  assign union_out.valid = union_valid_q && !flush;
+  assign union_out.fusion = union_fusion_q;
+  assign union_out.near_parity = union_near_parity_q;
+  assign union_out.near_boundary = union_near_boundary_q;
+  assign union_out.far_parity = union_far_parity_q;
+  assign union_out.far_boundary = union_far_boundary_q;
+
+  // Active clusters: odd parity without the boundary
+  assign near_active = near_parity && !near_boundary;
+  assign far_active = far_parity && !far_boundary;
+  assign merged_active = merged_parity && !merged_boundary;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.basis_start) begin
+      active_q <= '0;
+    end else if (!flush) begin
+      active_q <= active_q + CLUSTER_COUNT_W'(seed_in.fire)
+          + CLUSTER_COUNT_W'(union_go && merged_active)
+          - CLUSTER_COUNT_W'(union_go && near_active) - CLUSTER_COUNT_W'(union_go && far_active);
+    end
+  end
+
+  assign ctrl.active_clusters = active_q;
+
+endmodule

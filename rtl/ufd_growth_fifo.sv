@@ -1,0 +1,65 @@
+// Small flop FIFO for the growth unit, push and pop in the same cycle allowed
+module ufd_growth_fifo #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 8
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clear,
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_data,
+    input  logic             pop,
+    output logic [WIDTH-1:0] head,
+    output logic             empty,
+    output logic             full
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  if (DEPTH < 2 || (1 << PTR_W) != DEPTH) begin : g_bad_depth
+    $error("ufd_growth_fifo: DEPTH must be a power of two, at least 2");
+  end
+
+  logic [WIDTH-1:0] entries_q[DEPTH];
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+  logic do_push;
+  logic do_pop;
+
+  assign empty = (count_q == '0);
+  assign full = (count_q == COUNT_W'(DEPTH));
+  assign head = entries_q[read_ptr_q];
+
+  assign do_pop = pop && !empty;
+  assign do_push = push && (!full || do_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_ptr_q <= '0;
+      write_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (do_push) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (do_pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      if (do_push && !do_pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (do_pop && !do_push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk) begin
+    if (do_push) begin
+      entries_q[write_ptr_q] <= push_data;
+    end
+  end
+
+endmodule

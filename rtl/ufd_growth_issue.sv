@@ -1,0 +1,383 @@
+// Order keeping for one growth scan: finds, attaches and pushes.
+// Candidate finds run ahead of the scan and their roots wait in a FIFO until the candidate is
+// visited. Each visit leaves a set of edge actions. We hand out its attaches and its pushes as two
+// streams, each in direction order and one per cycle. A push that depends on a neighbor's root
+// waits in the push FIFO for that find, so pushes still leave in specification order although the
+// roots come back later.
+module ufd_growth_issue
+  import ufd_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       clear,
+    input basis_e                     basis,
+    input logic   [LAYER_COUNT_W-1:0] layers,
+
+    input  logic    cand_req_valid,
+    input  vertex_t cand_req_vertex,
+    output logic    cand_req_ready,
+    output logic    cand_valid,
+    output vertex_t cand_root,
+    output logic    cand_active,
+    input  logic    cand_pop,
+
+    output logic          act_ready,
+    input  logic          act_load,
+    input  vertex_t       act_vertex,
+    input  vertex_t       act_root,
+    input  logic    [5:0] act_attach,
+    input  logic    [5:0] act_push,
+    input  logic    [5:0] act_check,
+
+    output logic idle,
+
+    ufd_find_if.requester find,
+    ufd_attach_if.source  attach,
+    ufd_fusion_if.source  fusion_out
+);
+
+  localparam int unsigned DIRECTIONS = 6;
+  localparam int unsigned FIND_LIMIT = 8;
+  localparam int unsigned FIND_OPEN_W = $clog2(FIND_LIMIT + 1);
+  localparam int unsigned CAND_DEPTH = 8;
+  localparam int unsigned NEIGHBOR_DEPTH = 4;
+  localparam int unsigned PUSH_DEPTH = 4;
+  localparam int unsigned ACTION_DEPTH = 4;
+
+  typedef struct packed {
+    vertex_t               vertex;
+    vertex_t               root;
+    logic [DIRECTIONS-1:0] attach;
+    logic [DIRECTIONS-1:0] push;
+    logic [DIRECTIONS-1:0] check;
+  } action_t;
+
+  typedef struct packed {
+    edge_ref_t fusion;
+    logic      check;
+    vertex_t   root;
+  } push_t;
+
+  typedef struct packed {
+    vertex_t root;
+    logic    active;
+  } cand_t;
+
+  // Action queue
+  action_t                     action_in;
+  action_t                     action_head;
+  logic                        action_empty;
+  logic                        action_full;
+  logic                        action_pop;
+  logic      [ DIRECTIONS-1:0] attach_done_q;
+  logic      [ DIRECTIONS-1:0] attach_pending;
+  logic      [ DIRECTIONS-1:0] attach_bit;
+  dir_e                        attach_dir;
+  vertex_t                     attach_far;
+  logic                        attach_step;
+  logic      [ DIRECTIONS-1:0] push_done_q;
+  logic      [ DIRECTIONS-1:0] push_pending;
+  logic      [ DIRECTIONS-1:0] push_bit;
+  dir_e                        push_dir;
+  vertex_t                     push_far;
+  logic                        push_step;
+  logic                        attach_before_push;
+  logic                        want_attach;
+  logic                        want_push;
+  logic                        want_check;
+
+  // Find port
+  logic                        find_req_valid_q;
+  vertex_t                     find_req_vertex_q;
+  logic                        find_req_neighbor_q;
+  logic                        find_slot_free;
+  logic                        find_room;
+  logic      [FIND_OPEN_W-1:0] find_open_q;
+  logic      [FIND_OPEN_W-1:0] cand_open_q;
+  logic                        neighbor_load;
+  logic                        cand_load;
+  logic                        find_fire;
+  logic                        tag_head;
+  logic                        tag_empty;
+  logic                        rsp_neighbor;
+  logic                        rsp_cand;
+
+  // Root FIFOs
+  cand_t                       cand_head;
+  logic                        cand_empty;
+  vertex_t                     neighbor_head;
+  logic                        neighbor_empty;
+
+  // Push path
+  push_t                       push_in;
+  push_t                       push_head;
+  logic                        push_empty;
+  logic                        push_full;
+  logic                        push_load;
+  logic                        push_ready;
+  logic                        push_emit;
+  logic                        push_advance;
+  logic                        fusion_valid_q;
+  edge_ref_t                   fusion_entry_q;
+  logic                        fusion_free;
+
+  // Attach output
+  logic                        attach_valid_q;
+  vertex_t                     attach_vertex_q;
+  vertex_t                     attach_root_q;
+  dir_e                        attach_dir_q;
+  logic                        attach_free;
+
+  function automatic logic [DIRECTIONS-1:0] lowest_bit(logic [DIRECTIONS-1:0] mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic dir_e bit_dir(logic [DIRECTIONS-1:0] onehot);
+    dir_e dir;
+    dir = DIR_NONE;
+    for (int unsigned index = 0; index < DIRECTIONS; index++) begin
+      if (onehot[index]) begin
+        dir = dir_e'(index + 1);
+      end
+    end
+    return dir;
+  endfunction
+
+  // Visit results
+  assign action_in = '{
+          vertex: act_vertex,
+          root: act_root,
+          attach: act_attach,
+          push: act_push,
+          check: act_check
+      };
+  assign act_ready = !action_full;
+
+  ufd_growth_fifo #(
+      .WIDTH($bits(action_t)),
+      .DEPTH(ACTION_DEPTH)
+  ) u_actions (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (act_load),
+      .push_data(action_in),
+      .pop      (action_pop),
+      .head     (action_head),
+      .empty    (action_empty),
+      .full     (action_full)
+  );
+
+  // Next attach and next push of the head visit
+  assign attach_pending = action_empty ? '0 : action_head.attach & ~attach_done_q;
+  assign attach_bit = lowest_bit(attach_pending);
+  assign attach_dir = bit_dir(attach_bit);
+  assign attach_far = edge_far_end(basis, action_head.vertex, attach_dir, layers);
+  assign want_attach = (attach_pending != '0);
+
+  assign push_pending = action_empty ? '0 : (action_head.push | action_head.check) & ~push_done_q;
+  assign push_bit = lowest_bit(push_pending);
+  assign push_dir = bit_dir(push_bit);
+  assign push_far = edge_far_end(basis, action_head.vertex, push_dir, layers);
+  assign want_push = |(push_bit & action_head.push);
+  assign want_check = |(push_bit & action_head.check);
+  assign attach_before_push = |(attach_pending & (push_bit - 1'b1));
+
+  // A neighbor may have been attached earlier in this scan, and its find must reach the forest
+  // after that attach. Neighbor finds therefore wait until every earlier attach has fired.
+  assign attach_free = !attach_valid_q || attach.fire;
+  assign find_slot_free = !find_req_valid_q || find.req_ready;
+  assign find_room = find_slot_free && (find_open_q < FIND_OPEN_W'(FIND_LIMIT));
+  assign neighbor_load = want_check && !push_full && find_room && !attach_valid_q &&
+      !attach_before_push;
+  assign attach_step = want_attach && attach_free;
+  assign push_step = (want_push && !push_full) || neighbor_load;
+  assign action_pop = ((attach_pending & ~(attach_step ? attach_bit : '0)) == '0) &&
+      ((push_pending & ~(push_step ? push_bit : '0)) == '0) && !action_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || action_pop) begin
+      attach_done_q <= '0;
+      push_done_q   <= '0;
+    end else begin
+      if (attach_step) begin
+        attach_done_q <= attach_done_q | attach_bit;
+      end
+      if (push_step) begin
+        push_done_q <= push_done_q | push_bit;
+      end
+    end
+  end
+
+  // Find requests, neighbors first
+  assign cand_req_ready = find_room && !neighbor_load && (cand_open_q < FIND_OPEN_W'(CAND_DEPTH));
+  assign cand_load = cand_req_valid && cand_req_ready;
+  assign find_fire = find_req_valid_q && find.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      find_req_valid_q <= 1'b0;
+    end else if (neighbor_load || cand_load) begin
+      find_req_valid_q <= 1'b1;
+    end else if (find.req_ready) begin
+      find_req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (neighbor_load) begin
+      find_req_vertex_q   <= push_far;
+      find_req_neighbor_q <= 1'b1;
+    end else if (cand_load) begin
+      find_req_vertex_q   <= cand_req_vertex;
+      find_req_neighbor_q <= 1'b0;
+    end
+  end
+
+  assign find.req_valid  = find_req_valid_q;
+  assign find.req_vertex = find_req_vertex_q;
+
+  // Open finds, counted from request to response or to the visit that uses the root
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      find_open_q <= '0;
+      cand_open_q <= '0;
+    end else begin
+      find_open_q <= find_open_q + FIND_OPEN_W'(neighbor_load || cand_load) -
+          FIND_OPEN_W'(find.rsp_valid);
+      cand_open_q <= cand_open_q + FIND_OPEN_W'(cand_load) - FIND_OPEN_W'(cand_pop);
+    end
+  end
+
+  // Response routing by request kind. These three FIFOs never fill, because a find is only
+  // requested while a slot is reserved for its root, so their full flags are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ufd_growth_fifo #(
+      .WIDTH(1),
+      .DEPTH(FIND_LIMIT)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (find_fire),
+      .push_data(find_req_neighbor_q),
+      .pop      (find.rsp_valid),
+      .head     (tag_head),
+      .empty    (tag_empty),
+      .full     ()
+  );
+
+  assign rsp_neighbor = find.rsp_valid && !tag_empty && tag_head;
+  assign rsp_cand = find.rsp_valid && !tag_empty && !tag_head;
+
+  ufd_growth_fifo #(
+      .WIDTH($bits(cand_t)),
+      .DEPTH(CAND_DEPTH)
+  ) u_cand_roots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (rsp_cand),
+      .push_data({find.rsp_root, find.rsp_parity && !find.rsp_boundary}),
+      .pop      (cand_pop),
+      .head     (cand_head),
+      .empty    (cand_empty),
+      .full     ()
+  );
+
+  assign cand_valid  = !cand_empty;
+  assign cand_root   = cand_head.root;
+  assign cand_active = cand_head.active;
+
+  ufd_growth_fifo #(
+      .WIDTH($bits(vertex_t)),
+      .DEPTH(NEIGHBOR_DEPTH)
+  ) u_neighbor_roots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (rsp_neighbor),
+      .push_data(find.rsp_root),
+      .pop      (push_advance && push_head.check),
+      .head     (neighbor_head),
+      .empty    (neighbor_empty),
+      .full     ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pushes in visit order
+  assign push_load = push_step;
+  assign push_in = '{
+          fusion: '{vertex: action_head.vertex, dir: push_dir},
+          check: want_check,
+          root: action_head.root
+      };
+
+  ufd_growth_fifo #(
+      .WIDTH($bits(push_t)),
+      .DEPTH(PUSH_DEPTH)
+  ) u_pushes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (push_load),
+      .push_data(push_in),
+      .pop      (push_advance),
+      .head     (push_head),
+      .empty    (push_empty),
+      .full     (push_full)
+  );
+
+  assign push_ready = !push_empty && (!push_head.check || !neighbor_empty);
+  assign push_emit = !push_head.check || (neighbor_head != push_head.root);
+  assign fusion_free = !fusion_valid_q || fusion_out.ready;
+  assign push_advance = push_ready && (!push_emit || fusion_free);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fusion_valid_q <= 1'b0;
+    end else if (push_advance && push_emit) begin
+      fusion_valid_q <= 1'b1;
+    end else if (fusion_out.ready) begin
+      fusion_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_advance && push_emit) begin
+      fusion_entry_q <= push_head.fusion;
+    end
+  end
+
+  assign fusion_out.valid = fusion_valid_q;
+  assign fusion_out.entry = fusion_entry_q;
+
+  // Attach output
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      attach_valid_q <= 1'b0;
+    end else if (attach_step) begin
+      attach_valid_q <= 1'b1;
+    end else if (attach.fire) begin
+      attach_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (attach_step) begin
+      attach_vertex_q <= attach_far;
+      attach_root_q <= action_head.root;
+      attach_dir_q <= opposite_dir(attach_dir);
+    end
+  end
+
+  assign attach.valid = attach_valid_q;
+  assign attach.vertex = attach_vertex_q;
+  assign attach.root = attach_root_q;
+  assign attach.tree_dir = attach_dir_q;
+
+  assign idle = action_empty && push_empty && !fusion_valid_q && !attach_valid_q &&
+      (find_open_q == '0) && (cand_open_q == '0);
+
+endmodule
