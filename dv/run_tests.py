@@ -37,10 +37,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default="", help="run tests whose bench/name contains this")
+    parser.add_argument("--exact", default="", help="run only the test named bench/name")
     parser.add_argument("--timeout", type=int, default=1200)
     options = parser.parse_args()
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-    tests = [t for t in read_lists(root) if options.only in f"{t[0]}/{t[1]}"]
+    tests = [t for t in read_lists(root) if options.only in f"{t[0]}/{t[1]}"
+             and (not options.exact or options.exact == f"{t[0]}/{t[1]}")]
     known = read_known(root)
     built = {}
     passed = failed = expected = 0
@@ -79,7 +81,9 @@ def main():
     if not tests:
         print("no tests found")
         failed += 1
-    print(f"{passed} passed, {failed} failed, {expected} known")
+    if expected:
+        print(f"{expected} known failures, listed in dv/known_failures.list")
+    print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 

@@ -78,7 +78,7 @@ def main():
     parser.add_argument("--files", nargs="+", required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--bench", required=True)
-    parser.add_argument("--test", required=True)
+    parser.add_argument("--test", required=True, help="tests of the bench joined by +")
     parser.add_argument("--seed", type=int, default=11)
     options = parser.parse_args()
 
@@ -87,8 +87,6 @@ def main():
         with open(TABLE, encoding="ascii") as handle:
             rows = [line.rstrip("\n") for line in handle if line.strip()][1:]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in rows}
-    if any(row.split("\t")[1] == options.unit for row in rows):
-        sys.exit(f"{options.unit} already has rows; later draws only add units")
 
     lines = [row for row in candidate_lines(options.files) if (row[0], str(row[1])) not in taken]
     keys = [f"{path}:{number}" for path, number, _, _ in lines]
@@ -107,7 +105,7 @@ def main():
         if by_key[key] not in chosen:
             chosen.append(by_key[key])
 
-    next_id = len(rows) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows] + [0]) + 1
     with open(TABLE, "a" if rows else "w", encoding="ascii") as handle:
         if not rows:
             handle.write(HEADER + "\n")

@@ -63,15 +63,19 @@ def run_one(row, work, timeout):
                           text=True, check=False)
     if make.returncode != 0:
         return row["id"], "no-build", make.stdout[-400:] + make.stderr[-400:]
-    try:
-        test = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build", "--only",
-                               f"{row['bench']}/{row['test']}"], cwd=tree, capture_output=True,
-                              text=True, timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return row["id"], "timeout", "wall-clock time-out"
+    for name in row["test"].split("+"):
+        try:
+            test = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build", "--exact",
+                                   f"{row['bench']}/{name}"], cwd=tree, capture_output=True,
+                                  text=True, timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return row["id"], "timeout", f"wall-clock time-out in {name}"
+        if "0 passed, 0 failed" in test.stdout or "no tests found" in test.stdout:
+            return row["id"], "no-test", f"{row['bench']}/{name} is not in a tests.list"
+        if test.returncode != 0:
+            shutil.rmtree(build, ignore_errors=True)
+            return row["id"], "killed", name
     shutil.rmtree(build, ignore_errors=True)
-    if test.returncode != 0:
-        return row["id"], "killed", ""
     return row["id"], "survived", ""
 
 
@@ -103,7 +107,8 @@ def main():
             note = f" (waived: {waivers[row['id']]})"
         elif verdict != "killed":
             bad += 1
-        print(f"{row['id']}  {row['unit']:22s} {verdict:9s} {row['bench']}/{row['test']}{note}")
+        caught = f" by {detail}" if verdict == "killed" else ""
+        print(f"{row['id']}  {row['unit']:22s} {verdict:9s} {row['bench']}{caught}{note}")
         if detail and verdict != "killed":
             print("    " + detail.replace("\n", "\n    ")[-600:])
     killed = sum(1 for verdict, _ in results.values() if verdict == "killed")
