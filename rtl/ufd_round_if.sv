@@ -16,6 +16,6 @@ interface ufd_round_if;
                  output last, output flags, input ready);
   modport sink(input valid, input row_x, input row_z, input round, input first, input last,
                input flags, output ready, output slot);
-  modport monitor(input valid, input ready, input round, input first, input last, input flags,
-                  input slot);
+  modport monitor(input valid, input ready, input row_x, input row_z, input round, input first,
+                  input last, input flags, input slot);
 endinterface

@@ -1,4 +1,3 @@
--y rtl
 -f rtl/ufd.f
 -f rtl/ufd_sva.f
 dv/top/ufd_tb_pkg.sv

@@ -1254,11 +1254,14 @@ module tb;
   endfunction
 
   function automatic string window_shape(window_record_t record);
-    return $sformatf({"waited %0d and decoded in %0d, defects X %0d Z %0d, growth steps X %0d ",
-                      "Z %0d, fusions applied X %0d Z %0d, queued X %0d Z %0d"},
+    return $sformatf({"waited %0d and decoded in %0d (extraction %0d, scans %0d, drains %0d, ",
+                      "peel %0d), defects X %0d Z %0d, growth steps X %0d Z %0d, fusions ",
+                      "applied X %0d Z %0d, queued X %0d Z %0d"},
                      int'(record.start_cycle - record.trigger_cycle), decode_cycles(record),
-                     record.defects[0], record.defects[1], record.steps[0], record.steps[1],
-                     record.unions[0], record.unions[1], record.queued[0], record.queued[1]);
+                     record.extract_cycles, record.scan_cycles, record.drain_cycles,
+                     record.peel_cycles, record.defects[0], record.defects[1], record.steps[0],
+                     record.steps[1], record.unions[0], record.unions[1], record.queued[0],
+                     record.queued[1]);
   endfunction
 
   task automatic test_latency();

@@ -140,6 +140,10 @@ package ufd_tb_pkg;
     int     unions[2];
     int     queued[2];
     bit     aborted[2];
+    int     extract_cycles;
+    int     scan_cycles;
+    int     drain_cycles;
+    int     peel_cycles;
   } window_record_t;
 
   typedef struct {

@@ -372,15 +372,22 @@ module ufd_tb_window_monitor
                               basis: ctrl.ctx.basis, carry: ctrl.carry_row});
         end
       end
-      if (ctrl.extract_done) extract_cycles += cycle_count - extract_start_cycle;
+      if (ctrl.extract_done) begin
+        extract_cycles += cycle_count - extract_start_cycle;
+        current.extract_cycles += int'(cycle_count - extract_start_cycle);
+      end
       if (ctrl.scan_start) begin
         scan_start_cycle = cycle_count;
         rtl_steps++;
       end
-      if (ctrl.scan_done) scan_cycles += cycle_count - scan_start_cycle;
+      if (ctrl.scan_done) begin
+        scan_cycles += cycle_count - scan_start_cycle;
+        current.scan_cycles += int'(cycle_count - scan_start_cycle);
+      end
       if (ctrl.drain_start) drain_start_cycle = cycle_count;
       if (ctrl.drain_done) begin
         drain_cycles += cycle_count - drain_start_cycle;
+        current.drain_cycles += int'(cycle_count - drain_start_cycle);
         last_drain_done_cycle = cycle_count;
       end
       if (ctrl.queue_overflow) rtl_queue_overflow = 1'b1;
@@ -440,7 +447,10 @@ module ufd_tb_window_monitor
       // End of a basis
       if (ctrl.basis_finish || ctrl.basis_abort) begin
         if (!basis_running) fail("basis finished or aborted with no basis running");
-        if (ctrl.basis_finish) peel_cycles += cycle_count - last_drain_done_cycle;
+        if (ctrl.basis_finish) begin
+          peel_cycles += cycle_count - last_drain_done_cycle;
+          current.peel_cycles += int'(cycle_count - last_drain_done_cycle);
+        end
         finish_basis(ctrl.basis_abort);
       end
 
