@@ -81,7 +81,6 @@ module ufd_growth_issue
   dir_e                        push_dir;
   vertex_t                     push_far;
   logic                        push_step;
-  logic                        attach_before_push;
   logic                        want_attach;
   logic                        want_push;
   logic                        want_check;
@@ -181,15 +180,14 @@ module ufd_growth_issue
   assign push_far = edge_far_end(basis, action_head.vertex, push_dir, layers);
   assign want_push = |(push_bit & action_head.push);
   assign want_check = |(push_bit & action_head.check);
-  assign attach_before_push = |(attach_pending & (push_bit - 1'b1));
 
   // A neighbor may have been attached earlier in this scan, and its find must reach the forest
-  // after that attach. Neighbor finds therefore wait until every earlier attach has fired.
+  // after that attach. Neighbor finds therefore wait until the attach register is empty. Attaches
+  // of the same visit still pending do not matter, as they go to other vertices.
   assign attach_free = !attach_valid_q || attach.fire;
   assign find_slot_free = !find_req_valid_q || find.req_ready;
   assign find_room = find_slot_free && (find_open_q < FIND_OPEN_W'(FIND_LIMIT));
-  assign neighbor_load = want_check && !push_full && find_room && !attach_valid_q &&
-      !attach_before_push;
+  assign neighbor_load = want_check && !push_full && find_room && !attach_valid_q;
   assign attach_step = want_attach && attach_free;
   assign push_step = (want_push && !push_full) || neighbor_load;
   assign action_pop = ((attach_pending & ~(attach_step ? attach_bit : '0)) == '0) &&
