@@ -72,3 +72,6 @@ synth:
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.rpt 2>&1
 	python3 syn/synth_report.py --stat $(SYNTH_DIR)/reports/ihp-sg13g2/ufd/base/synth_stat.txt \
 	  --timing $(SYNTH_DIR)/timing.rpt
+
+# Coverage, formal and mutant targets live in their own fragments
+-include mk/*.mk

@@ -1,17 +1,15 @@
 # Structural checks of the whole design: latches, loops, undriven and multiply driven nets
-yosys -import
-
 set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 foreach macro {RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist
                RM_IHPSG13_1P_512x16_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist
                RM_IHPSG13_1P_256x16_c2_bm_bist} {
-  read_liberty -lib $sram_dir/${macro}_typ_1p20V_25C.lib
+  yosys read_liberty -lib $sram_dir/${macro}_typ_1p20V_25C.lib
 }
 
-read_slang -f rtl/ufd.f --top ufd_top
-hierarchy -check -top ufd_top
-proc
-flatten
-opt_clean
-check -assert -nolatches -force-detailed-loop-check
-stat
+yosys read_slang -f rtl/ufd.f --top ufd_top
+yosys hierarchy -check -top ufd_top
+yosys proc
+yosys flatten
+yosys opt_clean
+yosys check -assert -nolatches -force-detailed-loop-check
+yosys stat
