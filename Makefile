@@ -16,11 +16,18 @@ VFLAGS      := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal --x-assign
 
 .PHONY: lint test elab synth latency accuracy mutants format clean
 
+# Lint waivers, each with its reason:
+#   unused-but-set-variable: unused_* sinks mark inputs that a unit deliberately ignores (the Verilator idiom)
+#   empty-output-connection: the growth issue FIFOs leave their full flags open because credits bound them
+#   unused-package-subroutine, unused-package-parameter: edge_class and FIND_READ_LIMIT serve the
+#     checkers and testbenches, so a design-only build leaves them unused
+SLANG_WAIVERS := -Wno-unused-but-set-variable -Wno-empty-output-connection -Wno-unused-package-subroutine -Wno-unused-package-parameter
+
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module ufd_top -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall --top-module ufd_top -f $(RTL_F) -f $(SVA_F)
-	$(SLANG) --top ufd_top -f $(RTL_F) -Weverything -Wno-unused-but-set-variable
-	$(SLANG) --top ufd_top -f $(RTL_F) -f $(SVA_F) -Weverything -Wno-unused-but-set-variable
+	$(SLANG) --top ufd_top -f $(RTL_F) -Weverything -Werror $(SLANG_WAIVERS)
+	$(SLANG) --top ufd_top -f $(RTL_F) -f $(SVA_F) -Weverything -Werror $(SLANG_WAIVERS)
 
 elab:
 	mkdir -p $(BUILD)/elab

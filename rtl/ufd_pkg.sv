@@ -173,14 +173,15 @@ package ufd_pkg;
   endfunction
 
   function automatic dir_e opposite_dir(dir_e dir);
-    unique case (dir)
+    case (dir)
       DIR_NW:   return DIR_SE;
       DIR_NE:   return DIR_SW;
       DIR_SW:   return DIR_NE;
       DIR_SE:   return DIR_NW;
       DIR_DOWN: return DIR_UP;
       DIR_UP:   return DIR_DOWN;
-      default:  return DIR_NONE;
+      DIR_NONE: return DIR_NONE;
+      default: return DIR_NONE;
     endcase
   endfunction
 
@@ -209,12 +210,13 @@ package ufd_pkg;
   // Whether the edge exists in a window of the given layer count
   function automatic logic edge_exists(basis_e basis, vertex_t vertex, dir_e dir,
                                        logic [LAYER_COUNT_W-1:0] layers, logic open_top);
-    unique case (dir)
+    case (dir)
       DIR_NW, DIR_NE, DIR_SW, DIR_SE:
         return spatial_neighbor(basis, vertex.det, dir) != ufd_graph_pkg::GRAPH_NONE;
       DIR_DOWN: return vertex.layer != '0;
       DIR_UP:   return (LAYER_COUNT_W'(vertex.layer) + 1'b1 < layers) || open_top;
-      default:  return 1'b0;
+      DIR_NONE: return 1'b0;
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -222,7 +224,7 @@ package ufd_pkg;
   function automatic vertex_t edge_far_end(basis_e basis, vertex_t vertex, dir_e dir,
                                            logic [LAYER_COUNT_W-1:0] layers);
     det_t far_det;
-    unique case (dir)
+    case (dir)
       DIR_NW, DIR_NE, DIR_SW, DIR_SE: begin
         far_det = spatial_neighbor(basis, vertex.det, dir);
         return (far_det == ufd_graph_pkg::GRAPH_BOUNDARY) ? BOUNDARY_VERTEX
@@ -233,6 +235,7 @@ package ufd_pkg;
         return (LAYER_COUNT_W'(vertex.layer) + 1'b1 < layers) ?
             '{layer: vertex.layer + 1'b1, det: vertex.det} : BOUNDARY_VERTEX;
       end
+      DIR_NONE: return BOUNDARY_VERTEX;
       default: return BOUNDARY_VERTEX;
     endcase
   endfunction
@@ -246,10 +249,11 @@ package ufd_pkg;
   endfunction
 
   function automatic logic [1:0] class_weight(cfg_t cfg, edge_class_e cls);
-    unique case (cls)
+    case (cls)
       CLASS_SPACE: return effective_weight(cfg.weight_space);
       CLASS_TIME:  return effective_weight(cfg.weight_time);
-      default:     return effective_weight(cfg.weight_bound);
+      CLASS_BOUND: return effective_weight(cfg.weight_bound);
+      default: return effective_weight(cfg.weight_bound);
     endcase
   endfunction
 
