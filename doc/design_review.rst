@@ -17,39 +17,39 @@ Plan review
    * - Round 32 of a 33-round experiment is both the trigger of window 1 and the final round. One reading decodes a normal window above a perfect round and never commits rounds 22 to 32, another commits rounds 11 to 21 twice.
      - high
      - A final round never triggers a normal window. The last window runs from round 11n to the final round with a closed top and commits every layer.
-     - PENDING
+     - ``top/case_experiment_lengths`` (1 to 44 rounds against the model), ``unit/scheduler/lengths_rtl``, ``unit/model/windows``
    * - Freeing only 11 rounds per window leaves the tail of every experiment allocated, and the store fills after a few experiments.
      - high
      - Each window releases exactly the rounds it commits, the final round included.
-     - PENDING
+     - ``top/back_to_back`` (200 experiments of mixed lengths, backlog read after each and zero at the end)
    * - B's vertex word is never written, so a find of B reads stale contents or a pointer left by the previous basis.
      - high
      - B's word is written at the start of every basis decode, and walks stop at B by its address.
-     - PENDING
+     - ``top/case_boundary_both_bases`` (from random memory contents), ``unit/forest/boundary_rewrite``
    * - A vertex attached earlier in the same scan is visited and grows, so its fusions come ahead of the seed that should have made them.
      - high
      - The growing set is fixed at the start of the scan; growth keeps a joined-this-step mask for rows t and t+1 and skips those vertices.
-     - PENDING
+     - ``top/case_commit_seeds``, ``unit/growth/late_attach``, and the per-step model replay of ``top/random_33_p1``
    * - Matching the outer end of a two-error chain beside the boundary strands the inner end, which grows for six steps and misses the cycle budget.
      - high
      - The boundary match needs no other defect within distance two, and the scan drops fusions whose ends already share a root.
-     - PENDING
+     - ``top/case_boundary_chain``; the latency run prints the shape of its worst window
    * - A fusion-queue overflow in basis X left basis Z unextracted, the window's rounds allocated, and a stray carry in the next window.
      - high
      - The abort is per basis. Toggles go to delta registers that are applied when a basis finishes and discarded on an abort, the carry stays zero, and the other basis and the release of rounds go on.
-     - PENDING
+     - ``top/capacity_abort`` (dense window, then clean windows checked against the model)
    * - A carry from before a reset is XORed into the next experiment, and frames start from power-up values.
      - medium
      - Frames and carries are cleared on reset and when an experiment's first window starts.
-     - PENDING
+     - ``top/reset_carry``, ``top/reset_first_cycle``
    * - A walk and an attach want the tree table's port in the same cycle; if the attach waits, a later walk reads a stale direction.
      - medium
      - Seeds and attaches have priority through a FIFO that stalls growth when full, and a walk step is issued only when that FIFO is empty.
-     - PENDING
+     - ``top/case_alternating_steps``, ``unit/peel/tight_timing``, the peel checker's assertion that no walk reads a word with a queued write, and the ``peel`` formal proof
    * - With fusions (b, a), (c, b), (d, c) from four adjacent defects, the second fusion's finds returned a root that the first union was about to rewrite, and a defect was left unmatched.
      - medium
      - The drain applies one fusion at a time, and a fusion's finds start after the previous union's writes have entered the port pipeline, so they see them through forwarding.
-     - PENDING
+     - ``top/case_column_of_four``, ``unit/forest/column``, and the forest checker's assertion that a union writes roots
 
 Second reading
 --------------
@@ -65,8 +65,8 @@ Second reading
    * - With the predecoder erasing its matches, five data errors from a defect beside the left boundary to a defect five edges away leave the far defect to reach the right boundary, which completes a logical error in a distance-11 code.
      - high
      - Matches are not erased. A matched defect is entered as a finished cluster with the radius of its match edge, its match is applied as a fusion before the first growth step, and a vertex on its first visit examines every edge already long enough, so growing clusters still reach it.
-     - PENDING
+     - ``top/case_five_error_chain`` (no logical flip, checked against the injected errors), ``unit/model/five_chain``
    * - A missing TLAST on an experiment's final round drops its final mark, and resynchronization discards the next experiment's first round, so the two experiments merge under one trailer.
      - high
      - Ingest acts on marks in dropped rounds and discarded beats. A final mark closes the open experiment with a made-up final round, and a first mark closes it the same way and opens the next experiment marked as damaged.
-     - PENDING
+     - ``top/framing_final_missing`` (two trailers, both marked), ``unit/ingest/framing_s31``, ``unit/model/lost_final``
