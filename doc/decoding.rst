@@ -177,7 +177,7 @@ A basis is aborted when a fusion is queued into a full queue, when growth has no
 Union-find details
 ------------------
 
-The RTL uses path splitting and union by rank. The root with the higher rank becomes the parent; on equal ranks the root of the far end ``w`` becomes the parent and its rank is incremented. B is written as a root with rank 0, parity 0 and the boundary bit at the start of every basis decode. With union by rank over 1321 elements a find reaches a root within 11 reads. The choice of parent changes neither the clusters nor the correction, so the reference model may use any union-find.
+The RTL uses path splitting and union by rank. The root with the higher rank becomes the parent; on equal ranks the root of the far end ``w`` becomes the parent and its rank is incremented. B is written as a root with rank 0, parity 0 and the boundary bit at the start of every basis decode. With union by rank over 1321 elements a root has rank 10 at most. An attach hangs a vertex directly from its root without changing the rank, so a vertex can sit one level deeper than rank alone allows, and a find reaches a root within 12 reads. For example, a leaf attached to a rank-0 root that then sinks under a chain of equal-rank unions to rank 10 is 11 edges from the final root. The choice of parent changes neither the clusters nor the correction, so the reference model may use any union-find.
 
 Phenomenological noise
 ----------------------

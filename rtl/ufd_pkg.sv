@@ -31,7 +31,7 @@ package ufd_pkg;
   localparam int unsigned WALK_W = 11;
   // Read bound of a find, checked by assertions only
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned FIND_READ_LIMIT = 11;
+  localparam int unsigned FIND_READ_LIMIT = 12;
   /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned RANK_W = 4;
   localparam int unsigned CLUSTER_COUNT_W = 11;
