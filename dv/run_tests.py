@@ -49,7 +49,7 @@ def main():
     for bench, name, args in tests:
         label = f"{bench}/{name}"
         if bench not in built:
-            result = subprocess.run(["make", "--no-print-directory", f"BUILD={options.build}", f"{options.build}/{bench}/Vtb"],
+            result = subprocess.run(["make", "-s", "--no-print-directory", f"BUILD={options.build}", f"{options.build}/{bench}/Vtb"],
                                     cwd=root, check=False)
             built[bench] = result.returncode == 0
         log = os.path.join(root, options.build, bench, f"{name}.log")
