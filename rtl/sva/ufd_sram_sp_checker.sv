@@ -14,7 +14,12 @@ module ufd_sram_sp_checker #(
   // The RAM has no reset, so we skip the first two edges, where the owner's state may still
   // hold its random start-up value. The counter is a checker variable set up by the initial
   // block and is never part of the design.
-  int unsigned edges;
+  int unsigned             edges;
+  logic                    enable_known;
+  logic                    access_known;
+  logic                    mask_known;
+  logic                    read_before;
+  logic        [WIDTH-1:0] rdata_before;
 
   initial edges = 0;
 
@@ -22,26 +27,25 @@ module ufd_sram_sp_checker #(
     if (edges < 2) begin
       edges <= edges + 1;
     end
+    read_before  <= en && !we;
+    rdata_before <= rdata;
   end
+
+  assign enable_known = !$isunknown(en);
+  assign access_known = !$isunknown({we, addr});
+  assign mask_known   = !$isunknown(wmask);
 
   property p_address_in_range;
     @(posedge clk) disable iff (edges < 2) en |-> 32'(addr) < DEPTH;
   endproperty
 
   property p_controls_known;
-    @(posedge clk) disable iff (edges < 2) !$isunknown(
-        en
-    ) && (!en || !$isunknown(
-        {we, addr}
-    )) && (!(en && we) || !$isunknown(
-        wmask
-    ));
+    @(posedge clk) disable iff (edges < 2)
+      enable_known && (!en || access_known) && (!(en && we) || mask_known);
   endproperty
 
   property p_read_data_holds;
-    @(posedge clk) disable iff (edges < 2) !(en && !we) |=> $stable(
-        rdata
-    );
+    @(posedge clk) disable iff (edges < 2) !read_before |-> rdata == rdata_before;
   endproperty
 
   a_address_in_range :

@@ -21,13 +21,23 @@ module ufd_window_store_checker
 
   localparam int unsigned BASIS_W = $bits(basis_e);
 
-  logic  round_fire;
-  logic  req_fire;
+  logic round_fire;
+  logic req_fire;
   slot_t req_offset;
+  logic [1:0] fire_history;
 
   assign round_fire = round_valid && round_ready;
   assign req_fire   = req_valid && req_ready;
   assign req_offset = req_slot - tail_slot;
+
+  // Accepted requests of the last two cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fire_history <= '0;
+    end else begin
+      fire_history <= {fire_history[0], req_fire};
+    end
+  end
 
   ufd_handshake_checker #(
       .WIDTH(BASIS_W + SLOT_W)
@@ -69,9 +79,7 @@ module ufd_window_store_checker
   endproperty
 
   property p_response_timing;
-    @(posedge clk) disable iff (!rst_n) ##2 rsp_valid == $past(
-        req_fire, 2
-    );
+    @(posedge clk) disable iff (!rst_n) rsp_valid == fire_history[1];
   endproperty
 
   property p_empty_after_reset;
