@@ -12,7 +12,7 @@ CFLAGS_C    := -O2 -std=c11 -Wall -Wextra -Werror -Idv/model
 MODEL_C     := $(wildcard dv/model/*.c)
 MODEL_LIB   := $(BUILD)/model/libufdmodel.a
 VFLAGS      := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal --x-assign unique --x-initial unique \
-               -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model
+               -CFLAGS -Og -CFLAGS -I$(CURDIR)/dv/model
 
 .PHONY: lint test elab synth latency accuracy mutants format clean
 

@@ -90,7 +90,7 @@ Each case sets the framing flag and marks the open experiment, if any, as framin
 * a final mark closes the open experiment with a made-up final round;
 * a first mark closes the open experiment the same way, then opens a new experiment marked as framing-damaged, whose next stored round is its round 0 with ``S(-1) = 0``.
 
-When both marks are seen, the first mark is handled before the final mark.
+The marks of a dropped round act when it is dropped, and the marks of discarded beats act at the TLAST that ends the discard. When both marks are seen, the first mark is handled before the final mark.
 
 Output stream
 -------------

@@ -62,7 +62,8 @@ def main():
                                          cwd=root, stdout=out, stderr=subprocess.STDOUT,
                                          timeout=options.timeout, check=False)
                 text = open(log, encoding="utf-8", errors="replace").read()
-                ok = run.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+                ok = (run.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+                      and "Assertion failed" not in text)
             except subprocess.TimeoutExpired:
                 ok = False
         seconds = time.time() - start

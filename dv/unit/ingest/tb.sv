@@ -921,12 +921,16 @@ module tb;
     wait_quiet();
     expect_closed(mark, "experiment after a reset in discard", '{2}, '{3'b000});
 
-    // Reset with reads in flight
+    // Reset with reads in flight and rounds held
+    free_stall = 1;
     push_experiment(30);
     read_percent = 90;
     wait_quiet();
-    wait_cycles(7);
+    while (outstanding.size() == 0) begin
+      @(negedge clk);
+    end
     apply_reset(1);
+    free_stall = 0;
     stim.delete();
     replace_beat = 1;
     push_experiment(5);
