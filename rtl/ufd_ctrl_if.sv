@@ -11,6 +11,7 @@ interface ufd_ctrl_if;
   logic                       scan_done;
   logic                       drain_start;
   logic                       drain_done;
+  logic                       cluster_revived;
   logic                       basis_finish;
   logic                       basis_abort;
   logic                       peel_idle;
@@ -27,9 +28,9 @@ interface ufd_ctrl_if;
   modport extractor(input ctx, input basis_start, input extract_start, input basis_abort,
                     input carry_row, output extract_done);
   modport growth(input ctx, input basis_start, input scan_start, input basis_abort,
-                 output scan_done);
+                 input cluster_revived, output scan_done);
   modport forest(input ctx, input basis_start, input drain_start, input basis_abort,
-                 output drain_done, output active_clusters);
+                 output drain_done, output cluster_revived, output active_clusters);
   modport queue(input basis_start, input drain_start, input basis_abort, output queue_overflow);
   modport peel(input ctx, input basis_start, input basis_abort, output peel_idle,
                output walk_overflow);
@@ -37,7 +38,8 @@ interface ufd_ctrl_if;
                  input basis_abort, output carry_row);
   modport monitor(input ctx, input experiment_start, input basis_start, input extract_start,
                   input extract_done, input scan_start, input scan_done, input drain_start,
-                  input drain_done, input basis_finish, input basis_abort, input peel_idle,
+                  input drain_done, input cluster_revived, input basis_finish,
+                  input basis_abort, input peel_idle,
                   input active_clusters, input queue_overflow, input walk_overflow,
                   input carry_row);
 endinterface

@@ -1,8 +1,9 @@
 // Union-find forest over the vertex table, with the serialized union drain and the active count.
 // Seeds and attaches write their words directly, and finds walk the table through a pool of
 // eight slots that share one read pipeline, answer in request order and split paths with writes
-// in spare port cycles. The drain pushes the two ends of each fusion through the same slots, then
-// writes the union into the two roots before it lets the next fusion's finds onto the port.
+// in spare port cycles. The drain pushes the two ends of each fusion through the same slots and
+// decides the union once both roots are known. Its two root writes wait in registers while the
+// next fusion's reads use the port, and those reads see them by forwarding.
 module ufd_forest
   import ufd_pkg::*;
 (
@@ -19,6 +20,7 @@ module ufd_forest
   localparam int unsigned FIND_SLOTS = 8;
   localparam int unsigned FIND_INDEX_W = $clog2(FIND_SLOTS);
   localparam int unsigned SPLIT_DEPTH = 2;
+  localparam int unsigned KNOWN_ROOTS = 2;
   localparam int unsigned SPLIT_INDEX_W = $clog2(SPLIT_DEPTH);
   localparam logic [FIND_INDEX_W:0] SLOT_LIMIT = (FIND_INDEX_W + 1)'(FIND_SLOTS);
   localparam logic [SPLIT_INDEX_W:0] SPLIT_LIMIT = (SPLIT_INDEX_W + 1)'(SPLIT_DEPTH);
@@ -49,6 +51,14 @@ module ufd_forest
     vertex_t target;
     vertex_t parent;
   } split_t;
+
+  typedef struct packed {
+    logic              valid;
+    vertex_t           vertex;
+    logic [RANK_W-1:0] rank;
+    logic              parity;
+    logic              boundary;
+  } known_root_t;
 
   typedef enum logic [1:0] {
     FUSION_EMPTY,
@@ -93,6 +103,7 @@ module ufd_forest
   slot_index_t                         slot_read_pick;
   logic                                slot_grant;
   logic                                bypass_grant;
+  logic                                direct_grant;
 
   // Read pipeline: address cycle, data cycle, then the step on the registered word
   logic                                issue_valid_q;
@@ -113,6 +124,12 @@ module ufd_forest
   logic                                step_continue;
   vertex_t                             step_child;
   logic                                step_has_child;
+  logic                                step_known;
+  logic                                known_found;
+  logic          [         RANK_W-1:0] known_rank;
+  logic                                known_parity;
+  logic                                known_boundary;
+  known_root_t                         known_q               [KNOWN_ROOTS];
 
   // Path splitting writes
   split_t                              split_queue           [SPLIT_DEPTH];
@@ -128,7 +145,6 @@ module ufd_forest
 
   // Drain
   logic                                drain_running_q;
-  logic                                drain_done_q;
   logic                                next_valid_q;
   edge_ref_t                           next_fusion_q;
   vertex_t                             next_far_q;
@@ -137,6 +153,9 @@ module ufd_forest
   vertex_t                             current_far_q;
   logic                                fusion_pop;
   vertex_t                             fusion_far;
+  logic                                start_ready;
+  logic                                start_queued;
+  logic                                start_direct;
   logic                                start_near;
   logic                                submit_far;
   logic                                drain_idle;
@@ -161,10 +180,17 @@ module ufd_forest
   logic          [         RANK_W-1:0] merged_rank;
   logic                                merged_parity;
   logic                                merged_boundary;
+  logic                                loser_pending_q;
+  vertex_t                             loser_vertex_q;
+  word_t                               loser_word_q;
   logic                                winner_pending_q;
   vertex_t                             winner_vertex_q;
   word_t                               winner_word_q;
-  logic                                union_write;
+  logic                                loser_grant;
+  logic                                winner_grant;
+  logic                                late_write;
+  vertex_t                             late_addr;
+  word_t                               late_data;
 
   // Union output and active count
   logic                                union_valid_q;
@@ -177,6 +203,7 @@ module ufd_forest
   logic                                near_active;
   logic                                far_active;
   logic                                merged_active;
+  logic                                revived_q;
 
   assign flush = ctrl.basis_abort;
 
@@ -194,11 +221,11 @@ module ufd_forest
   );
 
   // Seed and attach acceptance
-  assign union_write = union_go || winner_pending_q;
-  assign seed_in.forest_ready = !flush && !ctrl.basis_start && !union_write;
-  assign attach_in.forest_ready = !flush && !ctrl.basis_start && !union_write && !seed_in.valid;
+  assign seed_in.forest_ready   = !flush && !ctrl.basis_start;
+  assign attach_in.forest_ready = !flush && !ctrl.basis_start && !seed_in.valid;
 
-  // Step on the registered word; writes of this and the previous cycle are forwarded
+  // Step on the registered word. Writes of this and the previous cycle are forwarded, and so
+  // are the union writes still waiting for the port.
   always_comb begin
     step_word = word_raw_q;
     if (last_write_valid_q && (last_write_addr_q == word_vertex_q)) begin
@@ -207,15 +234,61 @@ module ufd_forest
     if (write_now && (write_addr == word_vertex_q)) begin
       step_word = write_data;
     end
+    if (loser_pending_q && (loser_vertex_q == word_vertex_q)) begin
+      step_word = loser_word_q;
+    end
+    if (winner_pending_q && (winner_vertex_q == word_vertex_q)) begin
+      step_word = winner_word_q;
+    end
   end
 
   assign step_valid = word_valid_q && !flush;
   assign step_root = word_is_root(step_word);
   assign step_parent = word_parent(step_word);
-  assign step_continue = step_valid && !step_root;
+  assign step_continue = step_valid && !step_root && !step_known;
   assign step_child = slots[word_slot_q].child;
   assign step_has_child = slots[word_slot_q].has_child;
   assign split_request = step_continue && step_has_child;
+
+  // Roots found since the last union. Most cluster vertices hang straight from their root, so a
+  // parent that is a known root ends the walk without reading it.
+  always_comb begin
+    known_found = 1'b0;
+    known_rank = '0;
+    known_parity = 1'b0;
+    known_boundary = 1'b0;
+    for (int i = 0; i < int'(KNOWN_ROOTS); i++) begin
+      if (known_q[i].valid && (known_q[i].vertex == step_parent)) begin
+        known_found = 1'b1;
+        known_rank = known_q[i].rank;
+        known_parity = known_q[i].parity;
+        known_boundary = known_q[i].boundary;
+      end
+    end
+  end
+
+  assign step_known = step_valid && !step_root && known_found;
+
+  // A union changes roots, so every entry goes, including one found in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || ctrl.basis_start || union_go) begin
+      for (int i = 0; i < int'(KNOWN_ROOTS); i++) begin
+        known_q[i].valid <= 1'b0;
+      end
+    end else if (step_valid && step_root && !(known_q[0].valid
+                 && (known_q[0].vertex == word_vertex_q))) begin
+      for (int i = 1; i < int'(KNOWN_ROOTS); i++) begin
+        known_q[i] <= known_q[i-1];
+      end
+      known_q[0] <= '{
+          valid: 1'b1,
+          vertex: word_vertex_q,
+          rank: word_rank(step_word),
+          parity: word_parity(step_word),
+          boundary: word_boundary(step_word)
+      };
+    end
+  end
 
   // Oldest slot waiting for a read
   always_comb begin
@@ -246,14 +319,6 @@ module ufd_forest
       write_now = 1'b0;
     end else if (ctrl.basis_start) begin
       write_now = 1'b1;
-    end else if (union_go) begin
-      write_now  = 1'b1;
-      write_addr = loser_vertex;
-      write_data = child_word(winner_vertex);
-    end else if (winner_pending_q) begin
-      write_now  = 1'b1;
-      write_addr = winner_vertex_q;
-      write_data = winner_word_q;
     end else if (seed_in.fire) begin
       write_now  = 1'b1;
       write_addr = seed_in.vertex;
@@ -270,11 +335,15 @@ module ufd_forest
     end
   end
 
-  // Reads take the cycles left over. A splitting write that is not urgent waits for a cycle
+  // Reads take the cycles left over, then the union writes. A slot being allocated reads in the
+  // same cycle when no older slot waits. A splitting write that is not urgent waits for a cycle
   // without a step, so that the step never needs it forwarded.
   always_comb begin
     bypass_grant = 1'b0;
     slot_grant = 1'b0;
+    direct_grant = 1'b0;
+    loser_grant = 1'b0;
+    winner_grant = 1'b0;
     split_idle = 1'b0;
     read_now = 1'b0;
     read_addr = step_parent;
@@ -287,6 +356,14 @@ module ufd_forest
       slot_grant = 1'b1;
       read_now   = 1'b1;
       read_addr  = slots[slot_read_pick].vertex;
+    end else if (alloc) begin
+      direct_grant = 1'b1;
+      read_now = 1'b1;
+      read_addr = alloc_vertex;
+    end else if (loser_pending_q) begin
+      loser_grant = 1'b1;
+    end else if (winner_pending_q) begin
+      winner_grant = 1'b1;
     end else if (!step_valid && (split_count_q != 0)) begin
       split_idle = 1'b1;
     end
@@ -294,16 +371,23 @@ module ufd_forest
 
   assign split_grant = split_urgent || split_idle;
 
+  assign late_write = loser_grant || winner_grant || split_idle;
+  assign late_addr = loser_grant ? loser_vertex_q : winner_grant ? winner_vertex_q :
+      split_front.target;
+  assign late_data = loser_grant ? loser_word_q : winner_grant ? winner_word_q : child_word(
+      split_front.parent
+  );
+
   always_comb begin
-    mem_en = write_now || read_now || split_idle;
-    mem_we = write_now || split_idle;
+    mem_en = write_now || read_now || late_write;
+    mem_we = write_now || late_write;
     mem_addr = read_addr;
     mem_wdata = write_data;
     if (write_now) begin
       mem_addr = write_addr;
-    end else if (split_idle) begin
-      mem_addr  = split_front.target;
-      mem_wdata = child_word(split_front.parent);
+    end else if (late_write) begin
+      mem_addr  = late_addr;
+      mem_wdata = late_data;
     end
   end
 
@@ -322,7 +406,7 @@ module ufd_forest
 
   always_ff @(posedge clk) begin
     if (read_now) begin
-      issue_slot_q   <= bypass_grant ? word_slot_q : slot_read_pick;
+      issue_slot_q   <= bypass_grant ? word_slot_q : direct_grant ? tail_q : slot_read_pick;
       issue_vertex_q <= read_addr;
     end
     if (issue_valid_q) begin
@@ -341,8 +425,8 @@ module ufd_forest
   assign find_accept = find.req_valid && find.req_ready;
   assign alloc = find_accept || start_near || submit_far;
   assign alloc_drain = !find_accept;
-  assign alloc_vertex = find_accept ? find.req_vertex :
-      submit_far ? current_far_q : next_fusion_q.vertex;
+  assign alloc_vertex = find_accept ? find.req_vertex : submit_far ? current_far_q :
+      next_valid_q ? next_fusion_q.vertex : fusion_in.entry.vertex;
 
   // Responses leave from the head slot in request order
   assign find.rsp_valid = !flush && (slots[head_q].state == SLOT_DONE) && !slots[head_q].drain;
@@ -371,6 +455,12 @@ module ufd_forest
           slots[word_slot_q].rank <= word_rank(step_word);
           slots[word_slot_q].parity <= word_parity(step_word);
           slots[word_slot_q].boundary <= word_boundary(step_word);
+        end else if (step_known) begin
+          slots[word_slot_q].state <= SLOT_DONE;
+          slots[word_slot_q].vertex <= step_parent;
+          slots[word_slot_q].rank <= known_rank;
+          slots[word_slot_q].parity <= known_parity;
+          slots[word_slot_q].boundary <= known_boundary;
         end else begin
           slots[word_slot_q].state <= bypass_grant ? SLOT_WAIT : SLOT_READ;
           slots[word_slot_q].child <= word_vertex_q;
@@ -388,7 +478,7 @@ module ufd_forest
       head_q <= head_q + slot_index_t'(release_count);
 
       if (alloc) begin
-        slots[tail_q].state <= SLOT_READ;
+        slots[tail_q].state <= direct_grant ? SLOT_WAIT : SLOT_READ;
         slots[tail_q].drain <= alloc_drain;
         slots[tail_q].vertex <= alloc_vertex;
         slots[tail_q].has_child <= 1'b0;
@@ -421,7 +511,7 @@ module ufd_forest
     end
   end
 
-  // Drain: prefetch the next fusion and its far end
+  // Drain: prefetch the next fusion and its far end, or start it straight from the queue
   assign fusion_in.ready = !flush && drain_running_q && !next_valid_q;
   assign fusion_pop = fusion_in.valid && fusion_in.ready;
   assign fusion_far = edge_far_end(
@@ -441,7 +531,8 @@ module ufd_forest
   assign unite_ready = !flush && !ctrl.basis_start && (phase_q == FUSION_UNITE) && both_done;
   assign same_root = near_root == far_root;
   assign drop_go = unite_ready && same_root;
-  assign union_go = unite_ready && !same_root && !union_valid_q;
+  assign union_go = unite_ready && !same_root && !union_valid_q && !loser_pending_q
+      && !winner_pending_q;
 
   // Higher rank wins, and on a tie the far end's root becomes the parent
   assign far_wins = far_rank >= near_rank;
@@ -451,32 +542,34 @@ module ufd_forest
   assign merged_parity = near_parity ^ far_parity;
   assign merged_boundary = near_boundary || far_boundary;
 
-  // The next fusion's near find may start in the cycle of a union, because its read
-  // cannot reach the port before both root writes have gone in
-  assign start_near = !flush && drain_running_q && next_valid_q
+  // The next fusion's near find may start in the cycle of a union
+  assign start_ready = !flush && drain_running_q
       && (((phase_q == FUSION_EMPTY) && (occupancy_q == 0)) || drop_go || union_go);
+  assign start_queued = start_ready && next_valid_q;
+  assign start_direct = start_ready && fusion_pop;
+  assign start_near = start_queued || start_direct;
   assign submit_far = !flush && (phase_q == FUSION_FIND_FAR);
   assign drain_idle = drain_running_q && (phase_q == FUSION_EMPTY) && !next_valid_q
-      && !fusion_in.valid && !union_valid_q && !winner_pending_q && (occupancy_q == 0);
+      && !fusion_in.valid && !union_valid_q && !loser_pending_q && !winner_pending_q
+      && (occupancy_q == 0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       drain_running_q <= 1'b0;
-      drain_done_q <= 1'b0;
       next_valid_q <= 1'b0;
       phase_q <= FUSION_EMPTY;
+      loser_pending_q <= 1'b0;
       winner_pending_q <= 1'b0;
     end else begin
-      drain_done_q <= drain_idle;
       if (ctrl.drain_start) begin
         drain_running_q <= 1'b1;
       end else if (drain_idle) begin
         drain_running_q <= 1'b0;
       end
 
-      if (fusion_pop) begin
+      if (fusion_pop && !start_direct) begin
         next_valid_q <= 1'b1;
-      end else if (start_near) begin
+      end else if (start_queued) begin
         next_valid_q <= 1'b0;
       end
 
@@ -488,7 +581,17 @@ module ufd_forest
         phase_q <= FUSION_EMPTY;
       end
 
-      winner_pending_q <= union_go;
+      if (union_go) begin
+        loser_pending_q  <= 1'b1;
+        winner_pending_q <= 1'b1;
+      end else begin
+        if (loser_grant) begin
+          loser_pending_q <= 1'b0;
+        end
+        if (winner_grant) begin
+          winner_pending_q <= 1'b0;
+        end
+      end
     end
   end
 
@@ -498,16 +601,18 @@ module ufd_forest
       next_far_q <= fusion_far;
     end
     if (start_near) begin
-      current_fusion_q <= next_fusion_q;
-      current_far_q <= next_far_q;
+      current_fusion_q <= next_valid_q ? next_fusion_q : fusion_in.entry;
+      current_far_q <= next_valid_q ? next_far_q : fusion_far;
     end
     if (union_go) begin
+      loser_vertex_q  <= loser_vertex;
+      loser_word_q    <= child_word(winner_vertex);
       winner_vertex_q <= winner_vertex;
       winner_word_q   <= root_word(merged_rank, merged_parity, merged_boundary);
     end
   end
 
-  assign ctrl.drain_done = drain_done_q;
+  assign ctrl.drain_done = drain_idle;
 
   // Applied fusions to the peel unit
   always_ff @(posedge clk) begin
@@ -553,5 +658,16 @@ module ufd_forest
   end
 
   assign ctrl.active_clusters = active_q;
+
+  // Revival: an even cluster without B joins an odd one without B, so growth drops its skip marks
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      revived_q <= 1'b0;
+    end else begin
+      revived_q <= union_go && (near_parity != far_parity) && !near_boundary && !far_boundary;
+    end
+  end
+
+  assign ctrl.cluster_revived = revived_q;
 
 endmodule

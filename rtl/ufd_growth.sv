@@ -3,7 +3,8 @@
 // (previous, current, next), writing each row back as it leaves, while the row after the window
 // waits in the RAM read data. Roots of the candidates in the current row and the two after it are
 // looked up ahead of time, and the current row's candidates are then visited one per cycle, testing
-// all six edges at once.
+// all six edges at once. A candidate whose root comes back inactive gets a skip mark, and marked
+// vertices need neither a find nor a visit until a revival union clears every mark of the basis.
 module ufd_growth
   import ufd_pkg::*;
 (
@@ -49,6 +50,8 @@ module ufd_growth
   // Row tags
   logic          [     WINDOW_LAYERS-1:0] row_valid_q;
   logic          [     WINDOW_LAYERS-1:0] row_growing_q;
+  logic          [     WINDOW_LAYERS-1:0] row_marked_q;
+  logic          [     WINDOW_LAYERS-1:0] mark_valid_q;
 
   // Scan control
   scan_state_e                            state_q;
@@ -67,8 +70,10 @@ module ufd_growth
   logic                                   incoming_full_q;
   logic                                   incoming_zero_q;
   logic                                   incoming_new_q;
+  logic                                   incoming_marks_q;
   layer_t                                 incoming_layer_q;
   status_row_t                            incoming_row;
+  det_mask_t                              incoming_mark;
 
   // Window
   status_row_t                            row_q            [             SLOTS];
@@ -77,6 +82,8 @@ module ufd_growth
   logic          [             SLOTS-1:0] full_q;
   logic          [             SLOTS-1:0] dirty_q;
   logic          [             SLOTS-1:0] dirty_d;
+  det_mask_t                              mark_q           [             SLOTS];
+  det_mask_t                              mark_d           [             SLOTS];
   logic                                   shift;
   logic                                   window_busy;
   logic                                   cur_done;
@@ -107,6 +114,7 @@ module ufd_growth
   logic                                   act_ready;
   logic                                   visit;
   logic                                   visit_grow;
+  logic                                   visit_skip;
   logic                                   act_load;
   det_t                                   visit_det;
   vertex_t                                visit_vertex;
@@ -127,6 +135,7 @@ module ufd_growth
   logic          [             ROW_W-1:0] ram_wdata;
   logic          [             ROW_W-1:0] ram_rdata;
   logic                                   row_write;
+  det_mask_t                              matched_in;
   logic                                   back_write;
 
   function automatic status_t status_of(status_row_t row, det_mask_t onehot);
@@ -140,12 +149,50 @@ module ufd_growth
     return status;
   endfunction
 
-  function automatic det_mask_t candidates(status_row_t row);
+  function automatic det_mask_t candidates(status_row_t row, det_mask_t marks);
     det_mask_t mask;
     for (int unsigned index = 0; index < DETECTORS; index++) begin
-      mask[index] = row[index].in_cluster && (row[index].radius != RADIUS_MAX);
+      mask[index] = row[index].in_cluster && (row[index].radius != RADIUS_MAX) && !marks[index];
     end
     return mask;
+  endfunction
+
+  // Marked vertices are stored with the membership bit low and radius + 1 in the radius field.
+  // Only vertices below radius 3 are ever marked, so the three bits still suffice.
+  function automatic logic [ROW_W-1:0] encode_row(status_row_t row, det_mask_t marks);
+    status_row_t coded;
+    for (int unsigned index = 0; index < DETECTORS; index++) begin
+      if (!row[index].in_cluster) begin
+        coded[index] = '0;
+      end else if (marks[index]) begin
+        coded[index] = '{in_cluster: 1'b0, radius: row[index].radius + 1'b1};
+      end else begin
+        coded[index] = row[index];
+      end
+    end
+    return ROW_W'(coded);
+  endfunction
+
+  function automatic status_row_t decode_row(logic [ROW_W-1:0] coded);
+    status_row_t stored;
+    status_row_t row;
+    stored = status_row_t'(coded);
+    for (int unsigned index = 0; index < DETECTORS; index++) begin
+      row[index].in_cluster = stored[index].in_cluster || (stored[index].radius != '0);
+      row[index].radius = (stored[index].in_cluster || (stored[index].radius == '0)) ?
+          stored[index].radius : stored[index].radius - 1'b1;
+    end
+    return row;
+  endfunction
+
+  function automatic det_mask_t decode_marks(logic [ROW_W-1:0] coded);
+    status_row_t stored;
+    det_mask_t   marks;
+    stored = status_row_t'(coded);
+    for (int unsigned index = 0; index < DETECTORS; index++) begin
+      marks[index] = !stored[index].in_cluster && (stored[index].radius != '0);
+    end
+    return marks;
   endfunction
 
   // Prefix OR of the lower bits, six levels deep instead of a 60-bit carry chain
@@ -190,23 +237,43 @@ module ufd_growth
   assign needed_rows = (row_growing_q | (row_growing_q << 1) | (row_growing_q >> 1)) &
       window_layers;
 
-  // Initial rows from the extractor
+  // Initial rows from the extractor. A defect that starts above radius 0 is a predecoder match,
+  // and the drain before the first step leaves its cluster even or holding B, so it is marked now.
+  always_comb begin
+    for (int unsigned index = 0; index < DETECTORS; index++) begin
+      matched_in[index] = row_in.status[index].in_cluster && (row_in.status[index].radius != '0)
+          && (row_in.status[index].radius != RADIUS_MAX);
+    end
+  end
+
   assign row_in.ready = (state_q == SCAN_IDLE);
   assign row_write = row_in.valid && row_in.ready && (row_in.status != '0) &&
       (row_in.layer < layer_t'(WINDOW_LAYERS));
 
+  // A revival can make any marked vertex grow again, so its rows count as growing and their
+  // marks are dropped as they load
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.basis_start || ctrl.basis_abort) begin
       row_valid_q   <= '0;
       row_growing_q <= '0;
+      row_marked_q  <= '0;
+      mark_valid_q  <= '0;
     end else begin
+      if (ctrl.cluster_revived) begin
+        row_growing_q <= row_growing_q | row_marked_q;
+        mark_valid_q  <= '0;
+      end
       if (row_in.valid && row_in.ready && (row_in.layer < layer_t'(WINDOW_LAYERS))) begin
         row_valid_q[row_in.layer]   <= (row_in.status != '0);
-        row_growing_q[row_in.layer] <= |candidates(row_in.status);
+        row_growing_q[row_in.layer] <= |candidates(row_in.status, matched_in);
+        row_marked_q[row_in.layer]  <= |matched_in;
+        mark_valid_q[row_in.layer]  <= 1'b1;
       end
       if (back_write) begin
         row_valid_q[tag_q[SLOT_PREV]]   <= 1'b1;
-        row_growing_q[tag_q[SLOT_PREV]] <= |candidates(row_q[SLOT_PREV]);
+        row_growing_q[tag_q[SLOT_PREV]] <= |candidates(row_q[SLOT_PREV], mark_q[SLOT_PREV]);
+        row_marked_q[tag_q[SLOT_PREV]]  <= |mark_q[SLOT_PREV];
+        mark_valid_q[tag_q[SLOT_PREV]]  <= 1'b1;
       end
     end
   end
@@ -248,16 +315,21 @@ module ufd_growth
     if (load_go) begin
       incoming_layer_q <= load_layer;
       incoming_zero_q  <= !load_from_ram;
+      incoming_marks_q <= mark_valid_q[load_layer];
     end
   end
 
   always_comb begin
-    incoming_row = '0;
+    incoming_row  = '0;
+    incoming_mark = '0;
     if (incoming_full_q && !incoming_zero_q) begin
-      incoming_row = status_row_t'(ram_rdata);
+      incoming_row = decode_row(ram_rdata);
+      if (incoming_marks_q) begin
+        incoming_mark = decode_marks(ram_rdata);
+      end
     end
   end
-  assign incoming_cand = candidates(incoming_row);
+  assign incoming_cand = candidates(incoming_row, incoming_mark);
 
   // Window shift
   assign window_busy = |full_q;
@@ -304,6 +376,7 @@ module ufd_growth
   assign visit = (state_q == SCAN_RUN) && full_q[SLOT_CUR] && (visit_bit_q != '0) && cand_valid &&
       (act_ready || !cand_active);
   assign visit_grow = visit && cand_active;
+  assign visit_skip = visit && !cand_active;
   assign act_load = visit_grow && ((edge_attach | edge_push | edge_check) != '0);
 
   // Spatial neighbors as one-hot masks. The tables are constants, so each mask is wiring and a
@@ -399,7 +472,12 @@ module ufd_growth
   // Window contents: visit updates, then shift
   always_comb begin
     row_d   = row_q;
+    mark_d  = mark_q;
     dirty_d = dirty_q;
+    if (visit_skip) begin
+      mark_d[SLOT_CUR]  = mark_q[SLOT_CUR] | visit_bit_q;
+      dirty_d[SLOT_CUR] = 1'b1;
+    end
     if (visit_grow) begin
       for (int unsigned index = 0; index < DETECTORS; index++) begin
         if (visit_bit_q[index]) begin
@@ -424,15 +502,18 @@ module ufd_growth
     if (shift) begin
       for (int unsigned slot = 0; slot < SLOTS - 1; slot++) begin
         row_d[slot]   = row_q[slot+1];
+        mark_d[slot]  = mark_q[slot+1];
         dirty_d[slot] = dirty_q[slot+1];
       end
       row_d[SLOT_NEXT]   = incoming_row;
+      mark_d[SLOT_NEXT]  = incoming_mark;
       dirty_d[SLOT_NEXT] = 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    row_q <= row_d;
+    row_q  <= row_d;
+    mark_q <= mark_d;
     if (shift) begin
       for (int unsigned slot = 0; slot < SLOTS - 1; slot++) begin
         tag_q[slot] <= tag_q[slot+1];
@@ -513,7 +594,11 @@ module ufd_growth
       ram_addr = STATUS_ADDR_W'(load_layer);
     end
   end
-  assign ram_wdata = row_write ? ROW_W'(row_in.status) : ROW_W'(row_q[SLOT_PREV]);
+  assign ram_wdata = row_write ? encode_row(
+      row_in.status, matched_in
+  ) : encode_row(
+      row_q[SLOT_PREV], mark_q[SLOT_PREV]
+  );
 
   ufd_sram_sp #(
       .DEPTH(STATUS_DEPTH),

@@ -1,4 +1,4 @@
-// Forest rules, checked against a shadow copy of every word written to the vertex table
+// Forest rules, checked against a shadow copy of the vertex table
 module ufd_forest_checker
   import ufd_pkg::*;
 #(
@@ -9,6 +9,7 @@ module ufd_forest_checker
     input logic                               basis_start,
     input logic                               basis_abort,
     input logic                               drain_done,
+    input logic                               cluster_revived,
     input logic      [   CLUSTER_COUNT_W-1:0] active_clusters,
     input logic                               mem_en,
     input logic                               mem_we,
@@ -64,22 +65,46 @@ module ufd_forest_checker
     logic    boundary;
   } walk_t;
 
-  // Shadow of the table: every word written since reset
-  logic [VERTEX_WORD_W-1:0] shadow [VERTEX_TABLE_DEPTH];
-  logic                     written[VERTEX_TABLE_DEPTH];
+  // Shadow of the table: every word written since reset. A union enters its two words when it
+  // is decided, as the rank rule gives them, because the forest may hold them back from the
+  // port for a few cycles and must then answer as if they were written.
+  logic    [VERTEX_WORD_W-1:0] shadow          [VERTEX_TABLE_DEPTH];
+  logic                        written         [VERTEX_TABLE_DEPTH];
+  logic                        union_far_wins;
+  vertex_t                     union_winner;
+  vertex_t                     union_loser;
+  logic    [       RANK_W-1:0] union_rank;
+  logic    [VERTEX_WORD_W-1:0] union_root_word;
+
+  assign union_far_wins = far_rank >= near_rank;
+  assign union_winner = union_far_wins ? far_root : near_root;
+  assign union_loser = union_far_wins ? near_root : far_root;
+  assign union_rank = (far_rank == near_rank) ? far_rank + 1'b1 :
+      union_far_wins ? far_rank : near_rank;
+  assign union_root_word = root_word(
+      union_rank, near_parity ^ far_parity, near_boundary || far_boundary
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < int'(VERTEX_TABLE_DEPTH); i++) begin
         written[i] <= 1'b0;
       end
-    end else if (mem_en && mem_we) begin
-      shadow[mem_addr]  <= mem_wdata;
-      written[mem_addr] <= 1'b1;
+    end else begin
+      if (mem_en && mem_we) begin
+        shadow[mem_addr]  <= mem_wdata;
+        written[mem_addr] <= 1'b1;
+      end
+      if (union_go) begin
+        shadow[union_loser]   <= child_word(union_winner);
+        shadow[union_winner]  <= union_root_word;
+        written[union_loser]  <= 1'b1;
+        written[union_winner] <= 1'b1;
+      end
     end
   end
 
-  // Root of a vertex by the shadow; unknown when the walk meets an unwritten word
+  // Root of a vertex by the shadow, unknown when the walk meets an unwritten word
   function automatic walk_t walk(vertex_t start);
     walk_t   result;
     vertex_t vertex;
@@ -100,6 +125,62 @@ module ufd_forest_checker
     end
     return result;
   endfunction
+
+  // Union words still due at the port: each must land with its data before the next union and
+  // before drain_done
+  logic                        loser_due;
+  logic                        winner_due;
+  vertex_t                     loser_due_vertex;
+  vertex_t                     winner_due_vertex;
+  logic    [VERTEX_WORD_W-1:0] loser_due_word;
+  logic    [VERTEX_WORD_W-1:0] winner_due_word;
+  logic                        loser_landing;
+  logic                        winner_landing;
+
+  assign loser_landing  = loser_due && mem_en && mem_we && (mem_addr == loser_due_vertex);
+  assign winner_landing = winner_due && mem_en && mem_we && (mem_addr == winner_due_vertex);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || basis_abort) begin
+      loser_due  <= 1'b0;
+      winner_due <= 1'b0;
+    end else if (union_go) begin
+      loser_due <= 1'b1;
+      winner_due <= 1'b1;
+      loser_due_vertex <= union_loser;
+      winner_due_vertex <= union_winner;
+      loser_due_word <= child_word(union_winner);
+      winner_due_word <= union_root_word;
+    end else begin
+      if (loser_landing) begin
+        loser_due <= 1'b0;
+      end
+      if (winner_landing) begin
+        winner_due <= 1'b0;
+      end
+    end
+  end
+
+  property p_union_writes_before_union;
+    @(posedge clk) disable iff (!rst_n || basis_abort) union_go |-> !loser_due && !winner_due;
+  endproperty
+
+  property p_union_writes_before_done;
+    @(posedge clk) disable iff (!rst_n || basis_abort) drain_done |-> !loser_due && !winner_due;
+  endproperty
+
+  property p_union_write_data;
+    @(posedge clk) disable iff (!rst_n || basis_abort)
+      (!loser_landing || (mem_wdata == loser_due_word))
+          && (!winner_landing || (mem_wdata == winner_due_word));
+  endproperty
+
+  a_union_writes_before_union :
+  assert property (p_union_writes_before_union);
+  a_union_writes_before_done :
+  assert property (p_union_writes_before_done);
+  a_union_write_data :
+  assert property (p_union_write_data);
 
   // Forwarding: the word a step decides on is the table content of that cycle
   logic [VERTEX_WORD_W-1:0] step_expected;
@@ -124,13 +205,14 @@ module ufd_forest_checker
       slot_reads[read_slot] <= slot_reads[read_slot] + 1'b1;
     end
     if (alloc) begin
-      slot_reads[alloc_slot] <= '0;
+      slot_reads[alloc_slot] <= (read_now && (read_slot == alloc_slot)) ? 5'd1 : 5'd0;
     end
   end
 
   property p_find_read_limit;
     @(posedge clk) disable iff (!rst_n || basis_abort)
-      read_now |-> 32'(slot_reads[read_slot]) < FIND_READ_LIMIT;
+      read_now && !(alloc && (read_slot == alloc_slot)) |->
+          32'(slot_reads[read_slot]) < FIND_READ_LIMIT;
   endproperty
 
   a_find_read_limit :
@@ -258,6 +340,20 @@ module ufd_forest_checker
   a_drain_done_pulse :
   assert property (p_drain_done_pulse);
 
+  // Revival pulse: exactly the unions that turn an even cluster without B into an active one
+  logic revival_union;
+
+  assign revival_union = union_go && (near_parity != far_parity) && !near_boundary && !far_boundary;
+
+  property p_revival_pulse;
+    @(posedge clk) disable iff (!rst_n || basis_abort) ##1 cluster_revived == $past(
+        revival_union
+    );
+  endproperty
+
+  a_revival_pulse :
+  assert property (p_revival_pulse);
+
   // An abort drops a waiting union, so the handshake rules pause for it
   ufd_handshake_checker #(
       .WIDTH($bits(edge_ref_t) + 4)
@@ -279,6 +375,7 @@ bind ufd_forest ufd_forest_checker #(
     .basis_start(ctrl.basis_start),
     .basis_abort(ctrl.basis_abort),
     .drain_done(ctrl.drain_done),
+    .cluster_revived(ctrl.cluster_revived),
     .active_clusters(ctrl.active_clusters),
     .mem_en(mem_en),
     .mem_we(mem_we),
@@ -293,7 +390,7 @@ bind ufd_forest ufd_forest_checker #(
     .alloc(alloc),
     .alloc_slot(tail_q),
     .read_now(read_now),
-    .read_slot(bypass_grant ? word_slot_q : slot_read_pick),
+    .read_slot(bypass_grant ? word_slot_q : direct_grant ? tail_q : slot_read_pick),
     .find_req_valid(find.req_valid),
     .find_req_ready(find.req_ready),
     .find_req_vertex(find.req_vertex),

@@ -619,7 +619,8 @@ module tb;
             while (find_requests.size() < 2) begin
               @(posedge clk);
             end
-            repeat (random_below(4)) @(posedge clk);
+            // Finds answer at one per cycle, so at most one cycle of slack keeps one outstanding
+            repeat (random_below(2)) @(posedge clk);
             if (find_requests.size() == 0) begin
               fail("abort_scan setup: no find outstanding");
             end

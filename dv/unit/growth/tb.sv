@@ -184,6 +184,7 @@ module tb;
   int stat_pushes;
   int stat_boundary_pushes;
   int stat_unions;
+  int stat_revivals;
   int stat_drops;
   int stat_abort_overflow;
   int stat_abort_steps;
@@ -289,6 +290,19 @@ module tb;
     holds_boundary[BOUNDARY] = 1'b1;
   endfunction
 
+  // A drain that revives an even cluster pulses cluster_revived, as the forest does
+  bit revival_seen;
+
+  task automatic pulse_revival();
+    if (revival_seen) begin
+      ctrl.cluster_revived <= 1'b1;
+      @(posedge clk);
+      ctrl.cluster_revived <= 1'b0;
+      revival_seen = 1'b0;
+      stat_revivals++;
+    end
+  endtask
+
   // Applies fusions in queue order and checks each against the model's drain events
   function automatic void drain(event_t fusions[$], event_t events[$], string phase);
     if (fusions.size() != events.size()) begin
@@ -353,6 +367,10 @@ module tb;
         if (parity[near_root] && !holds_boundary[near_root] && holds_boundary[far_root] ||
             parity[far_root] && !holds_boundary[far_root] && holds_boundary[near_root]) begin
           cover_odd_meets_boundary++;
+        end
+        if (parity[near_root] != parity[far_root] && !holds_boundary[near_root] &&
+            !holds_boundary[far_root]) begin
+          revival_seen = 1'b1;
         end
         parent[near_root] = far_root;
         parity[far_root] ^= parity[near_root];
@@ -922,6 +940,7 @@ module tb;
            ));
     end
     drain(pushed, drain_events, $sformatf("step %0d", case_step));
+    pulse_revival();
   endtask
 
   task automatic run_basis();
@@ -1018,6 +1037,7 @@ module tb;
     // Predecoder matches
     case_step = 0;
     drain(match_list, drain_events, "match");
+    pulse_revival();
 
     // Growth steps
     forever begin
@@ -1124,6 +1144,7 @@ module tb;
     ctrl.basis_abort <= 1'b0;
     ctrl.extract_start <= 1'b0;
     ctrl.drain_start <= 1'b0;
+    ctrl.cluster_revived <= 1'b0;
     ctrl.basis_finish <= 1'b0;
     ctrl.experiment_start <= 1'b0;
     rst_n <= 1'b0;
@@ -1139,8 +1160,9 @@ module tb;
 
     $display("bases %0d (open top %0d, predecoder %0d, short windows %0d), steps %0d", stat_bases,
              stat_open, stat_pred, stat_layers_short, stat_steps);
-    $display("attaches %0d, pushes %0d (to B %0d), unions %0d, drops %0d", stat_attaches,
-             stat_pushes, stat_boundary_pushes, stat_unions, stat_drops);
+    $display("attaches %0d, pushes %0d (to B %0d), unions %0d (revivals %0d), drops %0d",
+             stat_attaches, stat_pushes, stat_boundary_pushes, stat_unions, stat_revivals,
+             stat_drops);
     $display("aborts: overflow %0d, step limit %0d, random %0d", stat_abort_overflow,
              stat_abort_steps, stat_abort_random);
     for (int field = 0; field < 3; field++) begin
