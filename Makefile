@@ -55,6 +55,19 @@ $(BUILD)/%/Vtb: $(MODEL_LIB) FORCE
 
 FORCE:
 
+# Full-size measurements on the top-level testbench; each fails when its target is missed
+RUN_SEED = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+latency: $(BUILD)/top/Vtb
+	$(BUILD)/top/Vtb +test=latency +paced +rounds=100000 +exp_rounds=1000 +p=0.003 +seed=55 \
+	  $(call RUN_SEED,55) | tee $(BUILD)/latency.log
+	grep -q "TEST PASSED" $(BUILD)/latency.log
+
+accuracy: $(BUILD)/top/Vtb
+	$(BUILD)/top/Vtb +test=accuracy +experiments=10000 +p=0.01 +seed=56 \
+	  $(call RUN_SEED,56) | tee $(BUILD)/accuracy.log
+	grep -q "TEST PASSED" $(BUILD)/accuracy.log
+
 clean:
 	rm -rf $(BUILD)
 
@@ -80,5 +93,9 @@ synth:
 	python3 syn/synth_report.py --stat $(SYNTH_DIR)/reports/ihp-sg13g2/ufd/base/synth_stat.txt \
 	  --timing $(SYNTH_DIR)/timing.rpt
 
-# Coverage, formal and mutant targets live in their own fragments
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree
+mutants:
+	python3 dv/mutants/run_mutants.py --work $(CURDIR)/$(BUILD)/mutants
+
+# Coverage and formal targets live in their own fragments
 -include mk/*.mk

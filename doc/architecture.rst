@@ -92,7 +92,10 @@ ufd_layer_if      extractor to store     in-order responses, one per accepted re
                                          one cycle later
 ufd_store_ctl_if  scheduler to store     ``free_valid`` releases ``free_count`` rounds from the tail
 ufd_ctrl_if       scheduler to units     pulses of one cycle; ``ctx`` is stable from
-                                         ``basis_start`` to finish or abort
+                                         ``basis_start`` to finish or abort;
+                                         ``cluster_revived`` pulses from the forest to
+                                         growth for each union that makes an even
+                                         cluster active again
 ufd_row_if        extractor to growth    one row per layer, layers 0 to ``L-1`` in order
 ufd_seed_if       extractor to forest    ``fire`` needs both sinks ready; seeds ascend
                   and peel
@@ -116,9 +119,9 @@ Growth and the forest
 
 Growth keeps a membership bit and a 2-bit radius per vertex, a 180-bit row per layer. A scan holds the rows of layers ``t-1``, ``t`` and ``t+1`` in registers, prefetches ``t+2`` and writes back ``t-1`` when it leaves. A joined-this-step mask for rows ``t`` and ``t+1`` records attaches of the current scan, and those vertices are skipped.
 
-For each candidate in the current row (in a cluster, radius below 3, not joined this step) growth asks the forest for its root. Finds can be issued ahead of processing, because no root changes during a scan. The candidates are then processed in ascending order: when the cluster is active, the radius is incremented and the six edges are tested against the neighbors' status in the row registers. A fresh neighbor is attached at once. A neighbor in a cluster gets a find of its own, and the fusion is queued only when its root differs. An edge to B is queued directly.
+For each candidate in the current row (in a cluster, radius below 3, not joined this step) growth asks the forest for its root. Many candidates belong to clusters that are inactive (even, or holding B), so growth keeps a skip mark per vertex. A mark is set when a candidate's find returns an inactive cluster, and predecoder matches arrive marked. Marked vertices get no find and no visit, and a row that holds only marked vertices is not loaded. A boundary cluster never becomes active again, and an even cluster only through a union with an odd cluster that does not hold B. The forest pulses ``cluster_revived`` for every such union, and growth then treats every mark of the basis as stale and drops it when the row is next loaded. The marks fit in the 3-bit status by re-encoding it: fresh, in a cluster with radius 0 to 3, and marked with radius 0 to 2 are eight codes, and a vertex with radius 3 never needs one. Finds can be issued ahead of processing, because no root changes during a scan. The candidates are then processed in ascending order: when the cluster is active, the radius is incremented and the six edges are tested against the neighbors' status in the row registers. A fresh neighbor is attached at once. A neighbor in a cluster gets a find of its own, and the fusion is queued only when its root differs. An edge to B is queued directly.
 
-The forest serves seeds, attaches, finds and the drain on one single-port table. Several finds are in flight during a scan. A word written while a read of the same word is in the pipeline is forwarded. Path-splitting writes use free port cycles. The drain applies one fusion at a time, and a fusion's finds start only after the previous union's writes have entered the port pipeline, so they see the new roots through forwarding. The forest counts active clusters, and growth ends when the count is zero.
+The forest serves seeds, attaches, finds and the drain on one single-port table. Several finds are in flight during a scan, and a find's first read goes out in the cycle its slot is allocated when no older slot is waiting. A word written while a read of the same word is in the pipeline is forwarded. Path-splitting writes use free port cycles. The forest also remembers the last two roots it found (cleared on every union), and a walk whose parent is one of them finishes without reading it. The drain applies one fusion at a time, and a fusion's finds start only after the previous union's writes have entered the port pipeline, so they see the new roots through forwarding. The forest counts active clusters, and growth ends when the count is zero.
 
 Incremental peeling
 -------------------
