@@ -45,13 +45,40 @@ The RTL file list is `rtl/ufd.f` (top module `ufd_top`), and `rtl/ufd_sva.f` add
 
 | Command | What it does |
 | --- | --- |
-| `make test` | builds every testbench and runs every test listed in `dv/**/tests.list` |
-| `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers |
+| `make test` | builds every testbench and runs every test listed in `dv/**/tests.list` (the test command of CI) |
+| `make lint` | Verilator `-Wall` and slang `-Weverything -Werror` on the design, with and without the checkers; waivers and their reasons are in the Makefile |
 | `make elab` | Yosys elaboration that fails on latches, loops, undriven and multiply driven nets |
-| `make synth` | synthesis in the OpenROAD flow on IHP SG13G2 and slow-corner timing |
+| `make formal` | SymbiYosys proofs of six units |
+| `make mutants` | 30 deliberate test bugs from `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
+| `make coverage` | line, branch and cover-point coverage over every test |
+| `make latency` | window latency at p = q = 0.3 % over 100,000 rounds |
+| `make accuracy` | logical failure rate at p = q = 1 % over 10,000 experiments of 33 rounds, against the global decoder |
+| `make synth` | synthesis in the OpenROAD flow on IHP SG13G2 and slow-corner timing of the netlist |
 
-CI runs `bash .ci/run`, which installs what it needs and calls `make lint`, `make elab` and `make test`.
+CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs the targets listed in that script. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
 
 ## Results
 
-Results are filled in from the make targets that measure them.
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Window latency, 99.9th percentile, p = q = 0.3 %, one round per 64 cycles | 704 cycles | 714 cycles (median 284, maximum 957, 100,000 rounds, seed 55) | `make latency` |
+| Cycles with `s_axis_tready` low in that run | 0 | 0 | `make latency` |
+| Logical failure rate against the global decoder, p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 31 against 27 failures, ratio 1.148 (95 % intervals 0.22 to 0.44 % and 0.19 to 0.39 %) | `make accuracy` |
+| Standard cells | under 35,000 | 55,097 | `make synth` |
+| SRAM macro bits | under 65,536 | 57,344 (nine macros) | `make synth` |
+| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +5.28 ns | `make synth` |
+| Formal proofs | all pass | 6 of 6 (unbounded) | `make formal` |
+
+The latency and accuracy figures were measured on the top-level testbench, which also checks every record and frame against the reference model. `make test` runs both measurements at a smaller size (5,000 rounds and 1,000 experiments). The synthesis figures were measured before the last latency changes to growth and the forest.
+
+## Known issues
+
+| Issue | Reason or state |
+| --- | --- |
+| The 99.9th-percentile window latency is 714 cycles, above the 704-cycle target | The slow windows have about eight growth steps, and their scans wait on finds of neighbors that turn out to share a root. Fixed phase gaps in the scheduler (about four cycles per growth step) are the next lever. `top/latency_ci` passes at 614 cycles. |
+| 55,097 standard cells against the 35,000 limit | Measured with the stock flow's area script, which adds about 15,000 buffers and inverters for fanout. Plain Yosys mapping without buffering gives about 34,000 cells. The predecoder (5,300) and growth (9,500) are the largest units. |
+| The fusion queue drops its head valid for a cycle when a push meets a pop | Found by the formal proof. It cannot happen while pushes and pops stay in separate phases, as the scheduler keeps them, so the proof checks that one property only under that order. |
+| The step-63 and tree-walk limits are never reached at the top level | Growth always reaches B long before step 63 with weights of 3 at most. Both aborts are tested at unit level (lowered limit in the model, a forced cyclic tree in the peel testbench). |
+| The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart, and the CI-size run (1,000 experiments) is a weak gate. |
+| No layout has been run | `make pnr` is not part of this release. |
+| Round numbers past 65,535 and window latencies past 2^20 cycles are untested | Both wrap as documented. |
