@@ -15,7 +15,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
-COPY_ITEMS = ["rtl", "dv", "Makefile", "verible.flags"]
+COPY_ITEMS = ["rtl", "dv", "sw", "mk", "formal", "Makefile", "verible.flags"]
 
 
 def load_rows():

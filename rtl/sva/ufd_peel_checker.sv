@@ -135,6 +135,20 @@ module ufd_peel_checker
   a_known :
   assert property (disable iff (!rst_n) !$isunknown({peel_idle, walk_overflow, union_ready}));
 
+  // No walk write can be pending before the first union after a reset or an abort
+  logic quiet_since_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || basis_abort) begin
+      quiet_since_abort <= 1'b1;
+    end else if (union_valid && union_ready) begin
+      quiet_since_abort <= 1'b0;
+    end
+  end
+
+  a_no_stale_walk_write :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_since_abort |-> !pending_valid);
+
 endmodule
 
 bind ufd_peel ufd_peel_checker #(
