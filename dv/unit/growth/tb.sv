@@ -944,6 +944,7 @@ module tb;
   endtask
 
   task automatic run_basis();
+    longint start;
     event_t match_list[$];
     event_t drain_events[$];
     int seeds;
@@ -1029,8 +1030,12 @@ module tb;
       row_queue.push_back(rows[t]);
       row_layers.push_back(t);
     end
+    start = cycle;
     while (row_queue.size() > 0 || row_bus.valid) begin
       @(posedge clk);
+      if (cycle - start > STEP_CYCLE_LIMIT) begin
+        fail($sformatf("watchdog: rows still waiting after %0d cycles", cycle - start));
+      end
     end
     repeat (rand_below(3)) @(posedge clk);
 

@@ -55,7 +55,7 @@ The RTL file list is `rtl/ufd.f` (top module `ufd_top`), and `rtl/ufd_sva.f` add
 | `make accuracy` | logical failure rate at p = q = 1 % over 10,000 experiments of 33 rounds, against the global decoder |
 | `make synth` | synthesis in the OpenROAD flow on IHP SG13G2 and slow-corner timing of the netlist |
 
-CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs the targets listed in that script. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
+CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal` and `make test`. `make mutants` and `make coverage` run outside CI in this release (see the known issues). The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
 
 ## Results
 
@@ -68,6 +68,8 @@ CI runs `bash .ci/run`, which checks its tools, installs missing Debian build pa
 | SRAM macro bits | under 65,536 | 57,344 (nine macros) | `make synth` |
 | Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +5.28 ns | `make synth` |
 | Formal proofs | all pass | 6 of 6 (unbounded) | `make formal` |
+| Line and branch coverage of the RTL | 90 % each | 98.2 % lines, 97.0 % branches, 56 of 58 cover points | `make coverage` |
+| Mutants killed | 30, at most two waived | 20 of the first draw killed; the rest not yet run at the final tree | `make mutants` |
 
 The latency and accuracy figures were measured on the top-level testbench, which also checks every record and frame against the reference model. `make test` runs both measurements at a smaller size (5,000 rounds and 1,000 experiments). The synthesis figures were measured before the last latency changes to growth and the forest.
 
@@ -75,10 +77,12 @@ The latency and accuracy figures were measured on the top-level testbench, which
 
 | Issue | Reason or state |
 | --- | --- |
-| The 99.9th-percentile window latency is 714 cycles, above the 704-cycle target | The slow windows have about eight growth steps, and their scans wait on finds of neighbors that turn out to share a root. Fixed phase gaps in the scheduler (about four cycles per growth step) are the next lever. `top/latency_ci` passes at 614 cycles. |
-| 55,097 standard cells against the 35,000 limit | Measured with the stock flow's area script, which adds about 15,000 buffers and inverters for fanout. Plain Yosys mapping without buffering gives about 34,000 cells. The predecoder (5,300) and growth (9,500) are the largest units. |
+| The 99.9th-percentile window latency is 714 cycles, above the 704-cycle target | Attempts: 1,422 cycles at the first top level, 904 with skip marks for inactive clusters, 842 with forest reads at slot allocation, 714 with the forest's known-root cache. The slow windows have about eight growth steps, and their scans wait on finds of neighbors that turn out to share a root. Fixed phase gaps in the scheduler (about four cycles per growth step) are the next lever. `top/latency_ci` passes at 614 cycles. |
+| 55,097 standard cells against the 35,000 limit | Measured with the stock flow's area script, which adds about 15,000 buffers and inverters for fanout. The flow without ABC gave 81,042. Plain Yosys mapping without buffering gives about 34,000 cells. No RTL area reduction has been attempted yet. The predecoder (5,300) and growth (9,500) are the largest units. |
 | The fusion queue drops its head valid for a cycle when a push meets a pop | Found by the formal proof. It cannot happen while pushes and pops stay in separate phases, as the scheduler keeps them, so the proof checks that one property only under that order. |
 | The step-63 and tree-walk limits are never reached at the top level | Growth always reaches B long before step 63 with weights of 3 at most. Both aborts are tested at unit level (lowered limit in the model, a forced cyclic tree in the peel testbench). |
 | The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart, and the CI-size run (1,000 experiments) is a weak gate. |
+| `make coverage` fails on two cover points | No test yet fills the two-window output buffer so that a hand-off waits (`c_handoff_wait`), or resets while the peel unit has work (`c_reset_peel_busy`). Line and branch figures pass. Coverage is therefore not in CI. |
+| `make mutants` is not in CI | Eight rows were redrawn after the latency changes moved their lines, and the full table had not been run against the final tree when this release was cut. In the last complete run, 19 of the first 30 rows were killed, two register rows did not build because the runner did not copy `sw/` (since fixed), one peel row survived (a stale walk write after abort, now caught by a new peel checker assertion) and eight rows had lost their lines. One growth row (the row port never ready) ran into the testbench's 50-million-cycle watchdog, so the growth testbench now has a row watchdog of its own. |
 | No layout has been run | `make pnr` is not part of this release. |
 | Round numbers past 65,535 and window latencies past 2^20 cycles are untested | Both wrap as documented. |
