@@ -33,6 +33,12 @@ def read_known(root):
     return known
 
 
+def run_passed(returncode, text):
+    """The pass rule of one run, shared with the coverage runner."""
+    return (returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+            and "Assertion failed" not in text)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
@@ -62,8 +68,7 @@ def main():
                                          cwd=root, stdout=out, stderr=subprocess.STDOUT,
                                          timeout=options.timeout, check=False)
                 text = open(log, encoding="utf-8", errors="replace").read()
-                ok = (run.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-                      and "Assertion failed" not in text)
+                ok = run_passed(run.returncode, text)
             except subprocess.TimeoutExpired:
                 ok = False
         seconds = time.time() - start

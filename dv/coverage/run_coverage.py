@@ -27,6 +27,9 @@ def load_runner():
     return module
 
 
+RUNNER = load_runner()
+
+
 def list_sources(path, seen=None):
     """Source files named by a Verilator file list, following nested -f lists."""
     seen = set() if seen is None else seen
@@ -100,7 +103,7 @@ def run(options, bench, name, args, lock):
                                     timeout=options.timeout, check=False)
         with open(log, encoding="utf-8", errors="replace") as handle:
             text = handle.read()
-        passed = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+        passed = RUNNER.run_passed(result.returncode, text)
         if passed and not os.path.exists(data):
             passed = False
             note = "no coverage data written"
@@ -123,9 +126,8 @@ def main():
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     options = parser.parse_args()
 
-    runner = load_runner()
-    tests = [t for t in runner.read_lists(ROOT) if options.only in f"{t[0]}/{t[1]}"]
-    known = runner.read_known(ROOT)
+    tests = [t for t in RUNNER.read_lists(ROOT) if options.only in f"{t[0]}/{t[1]}"]
+    known = RUNNER.read_known(ROOT)
     cov_dir = os.path.join(ROOT, options.build, "cov")
     os.makedirs(cov_dir, exist_ok=True)
 
