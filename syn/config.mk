@@ -35,10 +35,12 @@ export POST_PDN_TCL = $(UFD_ROOT)/syn/macro_power.tcl
 
 # Placement, clock tree and routing
 # The cells fill about a quarter of the rows, so a moderate density leaves the routers room near
-# the macro pins. Hold repair aims 0.15 ns past the SDC's hold uncertainty, to allow for the
-# change from global-route to extracted parasitics.
+# the macro pins. Hold repair aims 0.20 ns past the SDC's hold uncertainty, to allow for the
+# change from global-route to extracted parasitics, which moved hold slack by up to 0.37 ns with
+# the platform's wire RC and by less with the fitted one below. A run may set another margin on
+# the make command line.
 export PLACE_DENSITY = 0.50
-export HOLD_SLACK_MARGIN = 0.15
+export HOLD_SLACK_MARGIN ?= 0.20
 
 # Wire RC for the estimates before extraction, fitted to an extracted layout of this block. The
 # platform's values put about three times the resistance on Metal2 and Metal3, and the tree and

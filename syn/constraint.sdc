@@ -16,11 +16,15 @@ set_clock_latency 1.0 [get_clocks clk]
 # off the same clock tree, so their flops see about the insertion delay that ours do. We give
 # clk_io that delay as source latency, which is kept when the flow propagates the clocks, so a
 # port launches or captures where a neighbouring flop would and not at the clock pin.
-# The value is the earliest sink of our own tree at the slow corner in an extracted layout of
-# this block (0.99 ns, latest 1.18 ns). At the fast corner the tree is about half as slow, which
-# one value for both corners cannot follow.
+# One constraint file serves both corners, so the latency is a bound and not one figure: -min is
+# the earliest sink of our own tree at the fast corner and -max the latest at the slow corner,
+# in an extracted layout of this block (0.454 ns and 1.180 ns; 1.20 ns leaves room for the
+# tree of a later layout). Every port check then takes the neighbour's flop at the end of the
+# range that is worse for it, at both corners: an input's hold check launches at 0.45 ns, an
+# output's hold check captures at 1.20 ns, and the setup checks the other way round.
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source 1.0 [get_clocks clk_io]
+set_clock_latency -source -min 0.45 [get_clocks clk_io]
+set_clock_latency -source -max 1.20 [get_clocks clk_io]
 set_clock_uncertainty -setup 0.25 [get_clocks clk_io]
 set_clock_uncertainty -hold 0.10 [get_clocks clk_io]
 

@@ -23,7 +23,28 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Kind of a layout cell, from the names that the flow's steps give the cells they add: the
+# clock tree's buffers and dummy loads, hold repair's delay buffers, antenna diodes and tie cells.
+# Every other cell, port buffers and timing repair included, counts as logic.
+proc cell_kind {inst_name master_name} {
+  if {[string match -nocase "*antenna*" $master_name]} {
+    return antenna
+  }
+  if {[string match "sg13g2_tie*" $master_name]} {
+    return tie
+  }
+  if {[string match "clkbuf_*" $inst_name] || [string match "clkload*" $inst_name] \
+      || [string match "cts_*" $inst_name]} {
+    return clock
+  }
+  if {[string match "hold*" $inst_name]} {
+    return hold
+  }
+  return logic
+}
+
 # Cells and area, with fill cells (no signal pins) left out
+array set kinds {logic 0 clock 0 hold 0 antenna 0 tie 0}
 set cells 0
 set macros 0
 set cell_area 0.0
@@ -45,11 +66,15 @@ foreach inst [$block getInsts] {
   if {$signal_pins > 0} {
     incr cells
     set cell_area [expr {$cell_area + $area}]
+    incr kinds([cell_kind [$inst getName] [$master getName]])
   }
 }
 set core [$block getCoreArea]
 set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
 puts $stream "cells $cells"
+foreach kind {logic clock hold antenna tie} {
+  puts $stream "cells_$kind $kinds($kind)"
+}
 puts $stream "macros $macros"
 puts $stream [format "cell_area %.0f" $cell_area]
 puts $stream [format "macro_area %.0f" $macro_area]
