@@ -50,7 +50,7 @@ $(BUILD)/%/Vtb: $(MODEL_LIB) FORCE
 	mkdir -p $(BUILD)/$*
 	rm -f $(BUILD)/$*/Vtb
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/$* -o Vtb --top-module tb \
-	  -f dv/$*/files.f $(wildcard dv/$*/*.cpp) -LDFLAGS $(CURDIR)/$(MODEL_LIB) -LDFLAGS -lm \
+	  -f dv/$*/files.f $(wildcard dv/$*/*.cpp) -LDFLAGS $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
 	  > $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 FORCE:
@@ -71,7 +71,7 @@ ifdef MEASURE_LOCKED
 $(MEASURE_BIN): $(MODEL_LIB) $(MEASURE_SOURCES)
 	rm -f $@
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -o Vtb --top-module tb \
-	  -f dv/top/files.f $(wildcard dv/top/*.cpp) -LDFLAGS $(CURDIR)/$(MODEL_LIB) -LDFLAGS -lm \
+	  -f dv/top/files.f $(wildcard dv/top/*.cpp) -LDFLAGS $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 else
 $(MEASURE_BIN): $(MEASURE_SOURCES)
@@ -107,7 +107,7 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && TMPDIR=/tmp TERM=xterm UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) synth \
-	  > $(CURDIR)/$(SYNTH_DIR)/flow.log 2>&1 || { tail -30 $(CURDIR)/$(SYNTH_DIR)/flow.log; exit 1; }
+	  > $(abspath $(SYNTH_DIR)/flow.log) 2>&1 || { tail -30 $(abspath $(SYNTH_DIR)/flow.log); exit 1; }
 	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(SYNTH_OUT)/1_2_yosys.v UFD_SRAM_SLOW_LIBS="$(SRAM_SLOW)" \
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.rpt 2>&1
 	python3 syn/synth_report.py --stat $(SYNTH_DIR)/reports/ihp-sg13g2/ufd/base/synth_stat.txt \
@@ -115,7 +115,7 @@ synth:
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree
 mutants:
-	python3 dv/mutants/run_mutants.py --work $(CURDIR)/$(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --work $(abspath $(BUILD)/mutants) --jobs $(JOBS)
 
 # Coverage and formal targets live in their own fragments
 -include mk/*.mk

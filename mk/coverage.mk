@@ -16,7 +16,7 @@ $(COV_DIR)/%/Vtb: $(MODEL_LIB) FORCE
 	rm -f $(COV_DIR)/$*/Vtb
 	$(VERILATOR) $(VFLAGS) -CFLAGS $(COV_OPT) $(COV_VFLAGS) -Mdir $(COV_DIR)/$* -o Vtb --top-module tb \
 	  -f dv/$*/files.f $(COV_SOURCES) $(wildcard dv/$*/*.cpp) \
-	  -LDFLAGS $(CURDIR)/$(MODEL_LIB) -LDFLAGS -lm \
+	  -LDFLAGS $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
 	  > $(COV_DIR)/$*/build.log 2>&1 || { tail -40 $(COV_DIR)/$*/build.log; exit 1; }
 
 coverage: $(MODEL_LIB)

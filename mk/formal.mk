@@ -27,7 +27,7 @@ formal:
 
 $(FORMAL_DIR)/%.result: FORCE
 	@proof=$*; \
-	job=$(CURDIR)/$(FORMAL_DIR)/$$proof; \
+	job=$(abspath $(FORMAL_DIR))/$$proof; \
 	rm -rf $$job; \
 	start=$$(date +%s); \
 	( cd formal/$$proof && timeout $(FORMAL_TIMEOUT) sby -f -d $$job $$proof.sby ) \
