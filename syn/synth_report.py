@@ -11,6 +11,7 @@ CELLS_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+cells\s*$", re.MULTILINE)
 MACRO_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+RM_IHPSG13_1P_(\d+)x(\d+)_\S+\s*$", re.MULTILINE)
 FLOP_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+sg13g2_(?:dfrbp|dfrbpq|sdfbbp|dlhq|dllrq)\S*\s*$", re.MULTILINE)
 SECTION = re.compile(r"^=== (.+?) ===\s*$", re.MULTILINE)
+TYPE_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$")
 
 
 def sections(stat):
@@ -33,6 +34,24 @@ def whole_design(stat):
     if "ufd_top" in found:
         return "ufd_top", found["ufd_top"]
     sys.exit("synthesis statistics have neither a ufd_top nor a design hierarchy section")
+
+
+def check_cell_types(source, body, total):
+    """Stops unless the cell lines below the total parse and add up to it."""
+    type_lines = body[total.end():].lstrip("\n").split("\n\n", 1)[0].splitlines()
+    type_sum = 0
+    for line in type_lines:
+        match = TYPE_LINE.match(line)
+        if not match:
+            sys.exit(f"unparsed cell line in the {source} section: {line.strip()}")
+        if match.group(2) == "submodules":
+            break
+        if match.group(2).startswith("RM_") and not MACRO_LINE.match(line):
+            sys.exit(f"unparsed macro line in the {source} section: {line.strip()}")
+        type_sum += int(match.group(1))
+    if type_sum != int(total.group(1)):
+        sys.exit(f"cell lines of the {source} section add up to {type_sum}, "
+                 f"not the {total.group(1)} cells it states")
 
 
 def unit_table(stat):
@@ -61,6 +80,7 @@ def main():
     total = CELLS_LINE.search(body)
     if not total:
         sys.exit(f"synthesis statistics have no cell count in the {source} section")
+    check_cell_types(source, body, total)
     macros = [(int(n), int(d), int(w)) for n, d, w in MACRO_LINE.findall(body)]
     macro_count = sum(n for n, _, _ in macros)
     sram_bits = sum(n * d * w for n, d, w in macros)
@@ -72,10 +92,22 @@ def main():
 
     with open(options.timing, encoding="utf-8") as handle:
         timing = handle.read()
-    setup = re.search(r"^worst slack max (-?[\d.]+)", timing, re.MULTILINE)
-    hold = re.search(r"^worst slack min (-?[\d.]+)", timing, re.MULTILINE)
+    errors = re.findall(r"^Error.*$", timing, re.MULTILINE)
+    if errors:
+        sys.exit("timing report has errors:\n" + "\n".join(errors))
+    setup = re.search(r"^worst slack max (-?[\d.]+)$", timing, re.MULTILINE)
+    hold = re.search(r"^worst slack min (-?[\d.]+)$", timing, re.MULTILINE)
     if not setup or not hold:
         sys.exit("timing report has no worst slack lines")
+    checked = re.search(r"^ports checked (\d+) inputs (\d+) outputs$", timing, re.MULTILINE)
+    missing = re.search(r"^ports without min and max delay (\d+)$", timing, re.MULTILINE)
+    unconstrained = re.search(r"^unconstrained endpoints (\d+)$", timing, re.MULTILINE)
+    if not checked or not missing or not unconstrained:
+        sys.exit("timing report has no port delay or unconstrained endpoint counts")
+    if int(checked.group(1)) == 0 or int(checked.group(2)) == 0:
+        sys.exit("timing report checked no input or no output ports")
+    missing_ports = int(missing.group(1))
+    unconstrained_endpoints = int(unconstrained.group(1))
 
     if source == "design hierarchy":
         print(f"{'module instance':<48} {'cells':>7} {'flops':>6}")
@@ -87,10 +119,14 @@ def main():
     print(f"SRAM bits             {sram_bits:>8}   limit {SRAM_BIT_LIMIT}")
     print(f"setup slack (slow)    {float(setup.group(1)):>8.3f} ns at 64 MHz, ideal clock, no wires")
     print(f"hold slack (slow)     {float(hold.group(1)):>8.3f} ns before clock-tree synthesis")
+    print(f"ports checked         {checked.group(1):>8} inputs, {checked.group(2)} outputs")
+    print(f"ports lacking min/max {missing_ports:>8}   limit 0")
+    print(f"unconstrained ends    {unconstrained_endpoints:>8}   limit 0")
     if source == "design hierarchy":
         print("synthesis limits not judged on a hierarchical run")
         sys.exit(0)
-    failed = cells >= CELL_LIMIT or sram_bits >= SRAM_BIT_LIMIT or float(setup.group(1)) < 0
+    failed = (cells >= CELL_LIMIT or sram_bits >= SRAM_BIT_LIMIT or float(setup.group(1)) < 0
+              or missing_ports != 0 or unconstrained_endpoints != 0)
     print("synthesis limits " + ("MISSED" if failed else "met"))
     sys.exit(1 if failed else 0)
 
