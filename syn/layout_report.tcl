@@ -23,21 +23,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Kind of a layout cell, from the names that the flow's steps give the cells they add: the
-# clock tree's buffers and dummy loads, hold repair's delay buffers, antenna diodes and tie cells.
+# Kind of a layout cell, from the names that the flow's steps give the cells they add. Clock-tree
+# synthesis names its buffers clkbuf_* and delaybuf_* (the latter balance the macro and register
+# trees) and its dummy loads clkload<n>, hold repair names its delay cells hold<n> and antenna
+# repair its diodes ANTENNA_<n>. Tie cells are named after their load, so they are known by master.
 # Every other cell, port buffers and timing repair included, counts as logic.
 proc cell_kind {inst_name master_name} {
-  if {[string match -nocase "*antenna*" $master_name]} {
+  if {$master_name == "sg13g2_antennanp" || [string match "ANTENNA_*" $inst_name]} {
     return antenna
   }
-  if {[string match "sg13g2_tie*" $master_name]} {
+  if {$master_name in {sg13g2_tiehi sg13g2_tielo}} {
     return tie
   }
-  if {[string match "clkbuf_*" $inst_name] || [string match "clkload*" $inst_name] \
-      || [string match "cts_*" $inst_name]} {
+  if {[regexp {^(clkbuf_|delaybuf_\d+_|clkload\d+$)} $inst_name]} {
     return clock
   }
-  if {[string match "hold*" $inst_name]} {
+  if {[regexp {^hold\d+$} $inst_name]} {
     return hold
   }
   return logic
@@ -94,4 +95,99 @@ foreach net [$block getNets] {
   }
 }
 puts $stream "unrouted $unrouted"
+
+# Group of a violating endpoint
+proc endpoint_group {path_end} {
+  set pin [$path_end pin]
+  if {[$pin is_top_level_port]} {
+    return output
+  }
+  if {[[[sta::sta_to_db_inst [$pin instance]] getMaster] isBlock]} {
+    return macro
+  }
+  if {[$path_end check_role] in {setup hold}} {
+    return flop
+  }
+  return other
+}
+
+# Endpoints with negative slack per corner, worst first
+set violation_limit 200
+puts $stream "violation_limit $violation_limit"
+foreach corner $::env(CORNERS) {
+  foreach {check path} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $path -scenes $corner -group_path_count $violation_limit \
+      -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    foreach path_end [lrange $ends 0 [expr {$violation_limit - 1}]] {
+      if {[$path_end slack] < 0} {
+        set slack [expr {[$path_end slack] * 1e9}]
+        puts $stream [format "%s_violation %s %.3f %s %s" $check $corner $slack \
+          [endpoint_group $path_end] [get_full_name [$path_end pin]]]
+      }
+    }
+  }
+}
+
+# Endpoints that no clock or external delay constrains. The line is left out when the warning
+# cannot be read, so that pnr_report.py fails on it.
+sta::redirect_string_begin
+check_setup -unconstrained_endpoints
+set text [sta::redirect_string_end]
+if {[string trim $text] == ""} {
+  puts $stream "unconstrained_endpoints 0"
+} elseif {[regexp {There (?:is|are) (\d+) unconstrained endpoint} $text -> count]} {
+  puts $stream "unconstrained_endpoints $count"
+} else {
+  puts "layout_report: unread check_setup output: $text"
+}
+
+# Ports other than the clock without both a minimum and a maximum external delay. The STA has no
+# query for port delays, so we read them back from the constraints it writes out, where a line
+# without -min, -max, -rise or -fall applies to both values of that option.
+set sdc_path [file join $::env(OBJECTS_DIR) layout_report.sdc]
+write_sdc -no_timestamp $sdc_path
+set sdc [open $sdc_path]
+set delays [split [read $sdc] "\n"]
+close $sdc
+file delete $sdc_path
+array set found {}
+foreach line $delays {
+  if {![regexp {^set_(input|output)_delay .*\[get_ports \{(.+)\}\]$} $line -> direction port]} {
+    continue
+  }
+  foreach {extreme other_extreme} {min max max min} {
+    foreach {edge other_edge} {rise fall fall rise} {
+      if {![string match "* -$other_extreme *" $line] && ![string match "* -$other_edge *" $line]} {
+        set found($direction,$port,$extreme,$edge) 1
+      }
+    }
+  }
+}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set ports_without_delays 0
+foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name in $clock_ports} {
+      continue
+    }
+    set missing {}
+    foreach extreme {min max} {
+      if {![info exists found($direction,$name,$extreme,rise)] \
+          || ![info exists found($direction,$name,$extreme,fall)]} {
+        lappend missing $extreme
+      }
+    }
+    if {$missing != {}} {
+      incr ports_without_delays
+      puts $stream "port_without_delay $direction $name [join $missing ,]"
+    }
+  }
+}
+puts $stream "ports_without_delays $ports_without_delays"
 close $stream

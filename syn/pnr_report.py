@@ -7,8 +7,11 @@ import os
 import re
 import sys
 
-CELL_LIMIT = 35000
 CORNERS = ("slow", "fast")
+CELL_KINDS = ("logic", "clock", "hold", "antenna", "tie")
+ENDPOINT_GROUPS = ("macro", "output", "flop", "other")
+WORST_SHOWN = 5
+SDC_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "constraint.sdc")
 STAGES = (
     ("2_1_floorplan", "floorplan"),
     ("3_3_place_gp", "global placement"),
@@ -87,10 +90,77 @@ def antenna_violations(logs):
     return int(counts[-1]) if counts else None
 
 
+def read_layout_report(path, problems):
+    """Figures, violating endpoints and ports without delays from the layout report."""
+    figures, violations, ports = {}, [], []
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            try:
+                if not words:
+                    continue
+                if words[0] == "slack" and len(words) == 4:
+                    figures[(words[1], words[2])] = float(words[3])
+                elif words[0] == "insertion" and len(words) == 4:
+                    figures[("insertion", words[1])] = (float(words[2]), float(words[3]))
+                elif (words[0] in ("setup_violation", "hold_violation") and len(words) == 5
+                      and words[1] in CORNERS and words[3] in ENDPOINT_GROUPS):
+                    check = words[0].split("_")[0]
+                    violations.append((check, words[1], float(words[2]), words[3], words[4]))
+                elif words[0] == "port_without_delay" and len(words) == 4:
+                    ports.append(tuple(words[1:]))
+                elif len(words) == 2:
+                    figures[words[0]] = float(words[1])
+                else:
+                    raise ValueError
+            except ValueError:
+                problems.append(f"unparsed line in the layout report: {line.strip()}")
+    return figures, violations, ports
+
+
+def clock_io_latency(sdc_path):
+    """Source latency bounds of clk_io in the SDC, by min and max."""
+    bounds = {}
+    with open(sdc_path, encoding="utf-8") as handle:
+        for line in handle:
+            found = re.match(r"\s*set_clock_latency\s+(.*)\[get_clocks\s+\{?clk_io\}?\]\s*$", line)
+            if not found:
+                continue
+            words = found.group(1).split()
+            values = [word for word in words if not word.startswith("-")]
+            if "-source" not in words or len(values) != 1:
+                continue
+            try:
+                value = float(values[0])
+            except ValueError:
+                continue
+            extremes = [extreme for extreme in ("min", "max") if "-" + extreme in words]
+            for extreme in extremes or ("min", "max"):
+                bounds[extreme] = value
+    return bounds
+
+
+def show_violations(violations, limit):
+    for check in ("setup", "hold"):
+        listed = sorted((v for v in violations if v[0] == check), key=lambda v: v[2])
+        if not listed:
+            continue
+        print(f"{check} violations, at most {limit:.0f} endpoints listed per corner")
+        print(f"  {'corner':<8}{'group':<8}{'endpoints':>10}{'worst ns':>10}")
+        for corner in CORNERS:
+            for group in ENDPOINT_GROUPS:
+                slacks = [v[2] for v in listed if v[1] == corner and v[3] == group]
+                if slacks:
+                    print(f"  {corner:<8}{group:<8}{len(slacks):>10}{slacks[0]:>10.3f}")
+        for _, corner, slack, group, endpoint in listed[:WORST_SHOWN]:
+            print(f"  {slack:>8.3f} ns  {corner:<6}{group:<8}{endpoint}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--flow", required=True, help="work folder of the layout flow")
     parser.add_argument("--design", default="ihp-sg13g2/ufd/base")
+    parser.add_argument("--sdc", default=SDC_PATH, help="constraints that bound the latency of clk_io")
     options = parser.parse_args()
     logs = os.path.join(options.flow, "logs", options.design)
     reports = os.path.join(options.flow, "reports", options.design)
@@ -101,20 +171,10 @@ def main():
     print()
 
     problems = []
-    figures = {}
+    figures, violating, ports = {}, [], []
     layout_path = os.path.join(reports, "6_layout.rpt")
     if os.path.exists(layout_path):
-        with open(layout_path, encoding="utf-8") as handle:
-            for line in handle:
-                words = line.split()
-                if len(words) == 4 and words[0] == "slack":
-                    figures[(words[1], words[2])] = float(words[3])
-                elif len(words) == 4 and words[0] == "insertion":
-                    figures[("insertion", words[1])] = (float(words[2]), float(words[3]))
-                elif len(words) == 2:
-                    figures[words[0]] = float(words[1])
-                elif words:
-                    problems.append(f"unparsed line in the layout report: {line.strip()}")
+        figures, violating, ports = read_layout_report(layout_path, problems)
     else:
         problems.append("no final layout report (the flow did not finish)")
 
@@ -124,21 +184,30 @@ def main():
             return None
         return figures[key]
 
+    # Cells by kind. The cell limit applies to the synthesized netlist, and the layout adds clock,
+    # hold, antenna and tie cells to it, so here the count is shown and not checked.
     cells = need("cells", "standard cell count")
+    kinds = {kind: need("cells_" + kind, f"count of {kind} cells") for kind in CELL_KINDS}
     cell_area = need("cell_area", "standard cell area")
     macro_area = need("macro_area", "macro area")
     core_area = need("core_area", "core area")
     unrouted = need("unrouted", "unrouted net count")
     if cells is not None:
-        print(f"standard cells        {cells:>10.0f}   limit {CELL_LIMIT}")
-        if cells >= CELL_LIMIT:
-            problems.append(f"{cells:.0f} standard cells, limit {CELL_LIMIT}")
+        print(f"standard cells        {cells:>10.0f}")
+    if cells is not None and None not in kinds.values():
+        for kind, count in kinds.items():
+            print(f"  {kind:<20}{count:>10.0f}")
+        if sum(kinds.values()) != cells:
+            problems.append("the cell kinds do not add up to the standard cell count")
     if None not in (cell_area, macro_area, core_area):
         print(f"cell area             {cell_area:>10.0f} um2")
         print(f"macro area            {macro_area:>10.0f} um2")
         print(f"core area             {core_area:>10.0f} um2")
         print(f"utilisation           {(cell_area + macro_area) / core_area:>10.3f}"
               f"   cells alone {cell_area / (core_area - macro_area):.3f} of the area around the macros")
+
+    # Slack and violating endpoints
+    negative = False
     for corner in CORNERS:
         for check in ("setup", "hold"):
             slack = need((corner, check), f"{check} slack at the {corner} corner")
@@ -146,14 +215,44 @@ def main():
                 label = f"{check} slack ({corner})"
                 print(f"{label:<22}{slack:>10.3f} ns")
                 if slack < 0:
+                    negative = True
                     problems.append(f"negative {check} slack at the {corner} corner")
+                    if not any(v[0] == check and v[1] == corner for v in violating):
+                        problems.append(f"no {check} violations listed for the {corner} corner")
+    limit = need("violation_limit", "violation list limit")
+    if negative and limit is not None:
+        show_violations(violating, limit)
 
+    # Clock insertion against the latency bounds of clk_io
+    bounds = clock_io_latency(options.sdc) if os.path.exists(options.sdc) else {}
+    if len(bounds) != 2:
+        problems.append(f"source latency -min and -max of clk_io not found in {options.sdc}")
     for corner in CORNERS:
         insertion = need(("insertion", corner), f"clock insertion delay at the {corner} corner")
         if insertion is not None:
             label = f"clock insertion ({corner})"
             print(f"{label:<22}{insertion[0]:>10.3f} to {insertion[1]:.3f} ns")
+            if len(bounds) == 2 and (insertion[0] < bounds["min"] or insertion[1] > bounds["max"]):
+                problems.append(f"clock insertion at the {corner} corner outside the clk_io latency "
+                                f"of {bounds['min']:.3f} to {bounds['max']:.3f} ns")
 
+    # Constraint coverage
+    unconstrained = need("unconstrained_endpoints", "unconstrained endpoint count")
+    without_delays = need("ports_without_delays", "count of ports without both delays")
+    if unconstrained is not None:
+        print(f"unconstrained endpoints {unconstrained:>8.0f}")
+        if unconstrained:
+            problems.append(f"{unconstrained:.0f} unconstrained endpoints")
+    if without_delays is not None:
+        print(f"ports without delays  {without_delays:>10.0f}")
+        for direction, port, missing in ports[:WORST_SHOWN]:
+            print(f"  {direction} {port} has no {missing.replace(',', ' or ')} delay")
+        if without_delays:
+            problems.append(f"{without_delays:.0f} ports without both a minimum and a maximum delay")
+        if without_delays != len(ports):
+            problems.append("the ports without delays do not match their count")
+
+    # Routing
     violations = router_violations(logs, reports)
     if violations is None:
         problems.append("router violation count not found")
