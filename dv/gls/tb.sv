@@ -1,4 +1,4 @@
-// Gate-level testbench of the synthesized ufd_top: one experiment against the reference model
+// Gate-level testbench of the netlist of ufd_top: one experiment against the reference model
 `timescale 1ns / 1ps
 
 module tb;
@@ -85,10 +85,16 @@ module tb;
   reg            input_fire;
   reg     [31:0] read_data;
   integer        wrong_flops;
+  realtime       rise_time = -1.0;
 
+  // The rise time is stored before the edge, so every process woken by the edge sees it
   initial begin
     clk = 1'b0;
-    forever #(CLOCK_PERIOD / 2.0) clk = ~clk;
+    forever begin
+      #(CLOCK_PERIOD / 2.0);
+      if (!clk) rise_time = $realtime;
+      clk = ~clk;
+    end
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -214,6 +220,19 @@ module tb;
   // flop that is still unknown here shows X-pessimism in the reset logic that synthesis built.
 `include "reset_flops.vh"
 
+  // The clock tree of a placed netlist reaches the flops through different numbers of
+  // zero-delay buffers, so a flop clocked early could pass its new state to one clocked late in
+  // the same time step. Every flop output is therefore delayed past the edge through SDF, and an
+  // output that still moves in the edge's own time step is an error.
+  task automatic early_output(input string pin);
+    begin
+      $display("ERROR at cycle %0d: %0s changed with the clock edge", cycle, pin);
+      count_error();
+    end
+  endtask
+
+`include "flop_delay.vh"
+
   // Top-level nets of the netlist for the first cycles, to trace an unknown back to its source
   initial begin
     integer dump_cycles;
@@ -229,6 +248,7 @@ module tb;
     string folder;
     if (!$value$plusargs("vectors=%s", folder)) folder = ".";
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
+    annotate_flops(folder);
     $readmemh({folder, "/counts.memh"}, counts);
     input_count = counts[0];
     expected_count = counts[1];
@@ -264,6 +284,7 @@ module tb;
     $readmemh({folder, "/expected.memh"}, expected_beats, 0, expected_count - 1);
     $display("%0d rounds, %0d input beats, %0d expected output beats", rounds, input_count,
              expected_count);
+    $display("%0d flops with a clock-to-output delay", DELAYED_FLOPS);
 
     // Reset
     repeat (RESET_CYCLES - 1) @(posedge clk);
