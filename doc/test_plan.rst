@@ -51,6 +51,8 @@ random_weights_313         ``W_SPACE`` 3, ``W_TIME`` 1, ``W_BOUND`` 3 on 33 to 4
 random_long                experiments of 100 to 220 rounds, so the store ring wraps
 back_to_back               200 experiments without gaps, with STATUS, ROUNDS, WINDOWS and the
                            latency registers checked against the testbench's own counts
+back_to_back_aborts        the same at p = 3 % with weights 1, 1, 0, where bases abort on a
+                           full fusion queue and ERR_FLAGS and CAPACITY_ERRS must show it
 backpressure_rounds        output held until the store is full (64 rounds) and the input stalls
 backpressure_windows       the same with one-round experiments, so eight waiting windows hold
                            the input first
@@ -115,6 +117,30 @@ Measurements
 ``make latency`` sends 100,000 rounds at one round per 64 cycles with p = q = 0.3 %. It prints the latency histogram in 32-cycle bins, the median, the 99.9th percentile and the maximum, the worst window with its phase split (extraction, scans, drains, peel), its defect, match, step and fusion counts and the position of every defect, and the number of cycles with ``s_axis_tready`` low. It fails when the 99.9th percentile is above 704 cycles, when ``s_axis_tready`` is low in any cycle, or when LATENCY_HWM differs from the longest latency measured.
 
 ``make accuracy`` decodes 10,000 experiments of 33 rounds at p = q = 1 %. It prints the logical failures of the block and of the global decoder per basis and for either basis, with 95 % Wilson intervals, the experiments that only one of the two fails, and the ratio of the two failure rates with a 95 % interval. Because both decoders see the same experiments, the interval comes from the delta method on the log of paired rates, which depends only on the experiments where they disagree. It fails when the ratio is above 1.15.
+
+Seed sweeps
+-----------
+
+Before the release, the top-level tests were run outside CI with new seeds and settings, about 2,700 runs in all, from random flop and memory contents. Every output beat of every run matched the model, no assertion fired and no run ended on the cycle watchdog. The runs that failed did so on a premise of the test and not on the block's behaviour.
+
+==========================================  =====  ======  =======================================================
+Tests                                       Runs   Failed  Cause of the failures
+==========================================  =====  ======  =======================================================
+``random``, ``back_to_back``, p and q       387    3       ``back_to_back`` did not expect the capacity flag after
+from 0.1 % to 3 %, 1 to 120 rounds, fixed                  a capacity abort. The check now expects it, and
+and random weights, gaps and stalls                        ``back_to_back_aborts`` keeps the first failing seed.
+reset, framing, sequence, in-flight and     1,998  17      The race tests calibrate their offsets without input
+race tests, every reset event with                         gaps, so with ``+gap`` they miss distances of their
+``reset_nth`` from 1 to 75 and up to 900                   sweep. ``reset_phase`` waits for an event that its
+for unions                                                 traffic produces fewer times than ``reset_nth`` asks.
+``capacity`` from p = 3 % to 15 %,          322    12      Below p = 7 % the two dense experiments of
+``abort_window``, registers, wraps,                        ``capacity`` need not fill the fusion queue, and the
+``boundary_tie``, ``last_union``,                          test requires an abort.
+``top_layer_match``, ``carry_zero``,
+``random`` at p up to 5 %
+==========================================  =====  ======  =======================================================
+
+The random runs at p of 2 % to 5 % and with random weights aborted 1,214 basis decodes on a full fusion queue in mid-stream, and every record and trailer around them matched the model. The race tests, ``reset_phase`` and ``capacity`` are run in CI only with settings that meet their premise.
 
 Unit tests
 ----------

@@ -417,9 +417,11 @@ module tb;
     end
     expect_reg(REG_LATENCY_LAST, 32'(dut.u_tb_monitor.windows[$].latency), "latest latency");
     expect_reg(REG_LATENCY_HWM, 32'(max_latency), "longest latency");
-    expect_reg(REG_ERR_FLAGS, (u_source.waiting_cycles > 0) ? 32'd1 : 32'd0,
-               "overflow flag only, set when the input stalled");
+    expect_reg(REG_ERR_FLAGS, ((u_source.waiting_cycles > 0) ? 32'd1 << FLAG_OVERFLOW : 32'd0) |
+               ((dut.u_tb_monitor.bases_aborted > 0) ? 32'd1 << FLAG_CAPACITY : 32'd0),
+               "overflow flag when the input stalled, capacity flag when a basis aborted");
     expect_reg(REG_OVERFLOWS, 32'(u_source.waiting_cycles), "cycles with a beat waiting");
+    expect_reg(REG_CAPACITY_ERRS, 32'(dut.u_tb_monitor.bases_aborted), "aborted basis decodes");
     $display("back to back: %0d experiments, %0d rounds, %0d windows, backlog up to %0d read",
              experiments, sent_rounds, expected_windows, max_backlog);
     finish_test();
