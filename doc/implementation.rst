@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-The block is laid out as one flat instance in the OpenROAD flow on IHP SG13G2. ``make pnr`` runs the whole flow from the RTL (synthesis, floorplan, placement, clock tree, global and detailed routing, fill and the final extraction) in ``$(BUILD)/pnr`` with the settings of the synthesis configuration and its constraints, and then checks the result. ``make gls`` simulates the netlist of ``make synth`` in Icarus against the reference model. Neither target is part of CI.
+The block is laid out as one flat instance in the OpenROAD flow on IHP SG13G2. ``make pnr`` runs the whole flow from the RTL (synthesis, floorplan, placement, clock tree, global and detailed routing, fill and the final extraction) in ``$(BUILD)/pnr`` with the settings of the synthesis configuration and its constraints, and then checks the result. ``make gls`` simulates the netlist of ``make synth`` in Icarus against the reference model, and ``make gls_pnr`` the netlist of ``make pnr``. None of these targets is part of CI.
 
 Floorplan
 ---------
@@ -33,7 +33,9 @@ The standard-cell grid is the one of the platform: Metal1 rails on every row, To
 Constraints
 -----------
 
-The clock is the specification's 15.625 ns (64 MHz). The ports are timed against ``clk_io``, a virtual clock with the same period. The blocks that drive our inputs and take our outputs hang off the same clock tree as we do, so their flops see about the same insertion delay as ours. ``clk_io`` therefore has a source latency of 1.0 ns, which the flow keeps when it propagates the clocks, and a port launches or captures where a neighbouring flop would. Before the tree is built, ``clk`` carries the same 1.0 ns as an ideal network latency, which the propagated tree replaces.
+The clock is the specification's 15.625 ns (64 MHz). The ports are timed against ``clk_io``, a virtual clock with the same period. The blocks that drive our inputs and take our outputs hang off the same clock tree as we do, so their flops see about the same insertion delay as ours, and ``clk_io`` carries that delay as source latency, which the flow keeps when it propagates the clocks. A port then launches or captures where a neighbouring flop would. Before the tree is built, ``clk`` carries an ideal network latency of 1.0 ns, which the propagated tree replaces.
+
+One constraint file serves both corners, and our own tree is about twice as fast at the fast corner as at the slow one. The latency of ``clk_io`` is therefore a range and not one figure. Its minimum is the earliest sink of our tree at the fast corner and its maximum the latest sink at the slow corner, from an extracted layout of this block (0.454 ns and 1.180 ns, rounded out to 0.45 ns and 1.20 ns). STA takes the end of the range that is worse for each check, at both corners. An input's hold check launches at 0.45 ns and its setup check at 1.20 ns, and an output's hold check captures at 1.20 ns and its setup check at 0.45 ns. A neighbour anywhere on a tree like ours is covered this way, at the price of hold cells on the ports. ``make pnr`` checks that the extracted tree of the layout lies inside the range.
 
 ======================================  =====================  ==================================================
 Constraint                              Value                  Reason
@@ -41,8 +43,8 @@ Constraint                              Value                  Reason
 Clock ``clk``                           15.625 ns (64 MHz)     the specification's clock
 Clock uncertainty, setup                0.25 ns                jitter and margin
 Clock uncertainty, hold                 0.10 ns                margin only, both edges come from one clock edge
-Latency of ``clk_io`` (source)          1.0 ns                 insertion of the neighbours' tree, taken as the
-                                                               earliest sink of ours at the slow corner
+Latency of ``clk_io`` (source), min     0.45 ns                earliest sink of our tree at the fast corner
+Latency of ``clk_io`` (source), max     1.20 ns                latest sink of our tree at the slow corner
 Ideal latency of ``clk``                1.0 ns                 tree estimate before clock-tree synthesis
 Input delay, every data input, max      4.0 ns                 source flop clock-to-output (0.5 ns) and 3.5 ns
                                                                of logic and wire
@@ -53,12 +55,12 @@ Output delay, every output, min         0.1 ns                 a buffer and wire
                                                                the receiving flop's hold time (at most 0.1 ns)
 Input drive, output load                ``sg13g2_buf_4``,
                                         20 fF
-Hold margin (``HOLD_SLACK_MARGIN``)     0.15 ns                repair target of the flow, not in the SDC
+Hold margin (``HOLD_SLACK_MARGIN``)     0.20 ns                repair target of the flow, not in the SDC
 ======================================  =====================  ==================================================
 
-``rst_n`` is one of the data inputs, so it is timed like the rest. There are no timing exceptions.
+``rst_n`` is one of the data inputs, so it is timed like the rest. There are no timing exceptions. ``make synth`` checks that every input but ``clk`` and every output has both a minimum and a maximum delay on both edges and that no timing endpoint is unconstrained. The STA here has no query for the delays of a port, so ``syn/timing.tcl`` writes the constraints back out and reads the delays from that file.
 
-One constraint file serves both corners, and the 1.0 ns is a slow-corner figure. At the fast corner our own tree is about twice as fast (0.45 to 0.58 ns in the first run below), so the hold checks of the inputs there are optimistic by up to about 0.5 ns, and those of the outputs pessimistic by the same amount. No check covers the inputs at the fast corner with a neighbour on a tree as fast as ours. That would need a constraint file per corner, which the flow does not take.
+The hold margin covers the change from the global-route estimate, which the last hold repair works against, to the extraction. It moved hold slack by up to 0.37 ns with the platform's wire RC and was aimed past the remaining error with the fitted RC below. ``make pnr HOLD_SLACK_MARGIN=0.30`` overrides it for one run.
 
 Wire estimates
 ~~~~~~~~~~~~~~
@@ -79,73 +81,81 @@ The fitted vias come out between 13 and 29 ohm, against 2 ohm in the platform's 
 Checks of make pnr
 ~~~~~~~~~~~~~~~~~~
 
-The flow writes a layout report after the final extraction, and ``syn/pnr_report.py`` prints it with the figures of each stage and fails when a figure misses its target or cannot be found. It also prints the clock insertion delay per corner (earliest and latest sink), which can be compared with the latency of ``clk_io``.
+The flow writes a layout report (``syn/layout_report.tcl``) after the final extraction, and ``syn/pnr_report.py`` prints it with the figures of each stage and fails when a figure misses its target or cannot be found. When a slack is negative it lists the violating endpoints per corner, grouped as macro pins, outputs, flops and others.
 
-====================================  ==================
+====================================  ===================================================
 Figure                                Target
-====================================  ==================
+====================================  ===================================================
 Unrouted signal nets                  0
 Detailed-router DRC violations        0
 Antenna violations after routing      0
 Setup and hold slack, slow and fast   0 ns or more each
-Standard cells, fill cells excluded   under 35,000
-====================================  ==================
+Clock insertion, both corners         inside the latency range of ``clk_io``
+Ports without a min and a max delay   0
+Unconstrained timing endpoints        0
+====================================  ===================================================
+
+The report also counts the standard cells of the layout by kind (logic, clock buffers and dummy loads, hold cells, antenna diodes, tie cells), from the names that the flow gives the cells it adds. The specification's limit of 35,000 cells applies to ``make synth``, as its target says, so the layout's count is printed and not judged. A layout adds clock buffers, hold cells, antenna diodes and tie cells to the synthesized netlist, and hold repair must be free to add what it needs. The check of the clock insertion keeps the port constraints honest, because the port checks are only pessimistic while our own tree lies inside the range given to ``clk_io``.
 
 Layout runs
 -----------
 
-Both runs were made on the tree whose ``make synth`` gives 36,025 cells, 3,789 flops and the ten macros, with ``NUM_CORES=4`` on a shared machine. The setup and hold columns are the worst over both corners, as the flow reports them per stage. The last row of each table comes from the extracted layout.
+An earlier tree (36,025 cells in ``make synth``) routed cleanly with the platform's wire RC and met setup, but missed hold by 0.205 ns at the slow corner and 0.369 ns at the fast one. The estimates that hold repair works against put the clock tree 0.5 ns later than the extraction did. That run gave the fitted wire RC above and the latency range of ``clk_io``. Runs with the fitted RC were stopped before they finished, and so was one of this tree with a hold margin of 0.30 ns, at its clock tree, to give its cores to the second run below.
 
-First run
-~~~~~~~~~
+Run on this tree
+~~~~~~~~~~~~~~~~
 
-The first run used the platform's wire RC for the estimates before extraction, a latency of 1.5 ns on ``clk_io`` and a hold margin of 0.1 ns.
+``make pnr`` ran on this RTL with the constraints above, a hold margin of 0.20 ns and no setup margin, with ``NUM_CORES=8`` beside a second layout. The setup and hold columns are the worst over both corners, as the flow reports them per stage. The last row comes from the extracted layout.
 
 ==================  ======  ===========  ========  =======  ==========
 Stage               Cells   Utilisation  Setup ns  Hold ns  Run time s
 ==================  ======  ===========  ========  =======  ==========
-Floorplan           41,332  0.421         5.111    -0.835   41
-Global placement    35,379  0.397         1.202    -0.700   353
-Resizing            35,561  0.398         1.060    -0.700   98
-Clock tree          37,107  0.412         0.813     0.100   95
-Global route        37,190  0.412         0.082     0.100   751
-Final               37,301  0.412         0.660    -0.369   283
+Floorplan           39,339  0.411         4.567    -0.835   44
+Global placement    33,780  0.386         1.328    -0.683   285
+Resizing            33,905  0.387         1.328    -0.683   69
+Clock tree          38,444  0.420         0.093     0.200   132
+Global route        38,504  0.420        -0.033     0.201   1,014
+Final               38,586  0.421        -0.266     0.074   275
 ==================  ======  ===========  ========  =======  ==========
 
-The hold repair after the clock tree added 1,150 delay cells and the one after global routing 50 more, so the layout holds 1,200 hold cells and 238 clock buffers. Global routing finished with no overflow and put 14 antenna diodes in. The detailed-routing stage took 107 minutes. Its first pass left 22,181 violations (Metal2 spacing and shorts, mostly) and the fifth pass none, and two rounds of antenna repair with 111 more diodes then left no antenna violation and no DRC violation.
+The hold repair after the clock tree found 3,759 endpoints short of the margin and added 4,170 delay cells, and the one after global routing added 10 more. Detailed routing took 124 minutes with five rounds of antenna repair, and ended with no DRC and no antenna violation. The whole flow took 2 hours 39 minutes.
 
-``make pnr`` failed on hold and on the cell count. It printed these figures:
+==================================  ===========================================
+Figure                              Run on this tree
+==================================  ===========================================
+Standard cells                      38,586 (28,880 logic, 369 clock, 4,180
+                                    hold, 104 antenna, 5,053 tie)
+Utilisation                         0.421 (cells alone 0.267 of the rows)
+Setup slack, slow and fast          -0.266 ns, +3.828 ns
+Hold slack, slow and fast           +0.308 ns, +0.074 ns
+Clock insertion, slow               0.815 to 1.115 ns
+Clock insertion, fast               0.399 to 0.554 ns
+Router DRC and antenna violations   0 and 0
+Unrouted nets                       0
+Ports without both delays           0
+Unconstrained endpoints             0
+==================================  ===========================================
 
-====================================  ==========================
-Figure                                First run
-====================================  ==========================
-Standard cells                        37,301 (limit 35,000)
-Cell area                             490,853 um2
-Utilisation                           0.412 (cells alone 0.257
-                                      of the rows)
-Setup slack, slow and fast            0.660 ns, 5.047 ns
-Hold slack, slow and fast             -0.205 ns, -0.369 ns
-Clock insertion, slow                 0.992 to 1.180 ns
-Clock insertion, fast                 0.454 to 0.582 ns
-Router DRC violations                 0
-Antenna violations                    0
-Unrouted nets                         0
-====================================  ==========================
+``make pnr`` failed on two counts. Setup missed at the slow corner on 15 endpoints in two groups. Two are flops of the growth row register (``u_growth.row_q``, down to -0.266 ns), on a path of about 30 levels from the candidate read pointer of the growth issue unit (``u_growth.u_issue.cand_read_ptr_q``), whose weak NOR gates drive routed nets with slews up to 1.6 ns. The other 13 are ``prdata`` outputs (down to -0.160 ns) on the APB read path, which runs from ``psel`` and ``paddr`` straight to ``prdata``. That path takes an input launched at the top of the ``clk_io`` range and an output captured at its bottom for setup, and the reverse for hold, so its hold check wants about 0.8 ns at the fast corner and the delay cells that give it cost about 3 ns at the slow one. The fast corner's earliest clock sink (0.399 ns) also lay below the 0.45 ns bound of ``clk_io``, so the bound taken from the earlier tree did not cover this one. Hold was met at both corners.
 
-The 102 hold violations fell into two groups. 33 were data pins of the growth status macros (up to -0.20 ns at the slow corner and -0.07 ns at the fast one), and 69 were outputs at the fast corner (up to -0.35 ns). Both come from the estimates that the flow repairs against. The platform's wire RC puts about three times the resistance of the extraction on Metal2 and Metal3, so before extraction the clock tree looked 0.5 ns later than it was (1.34 to 1.79 ns at the slow corner, 0.76 to 1.12 ns at the fast one), and the skew between the flops and the macro clock pins looked larger. The repair therefore left the macro data pins short, and the fast-corner outputs, which must arrive after the 1.5 ns of ``clk_io``, were 0.35 ns early once the tree was extracted.
+The global-route estimates missed in both directions. They put the clock tree about 0.19 ns later than the extraction at both corners, which cost 0.13 ns of the 0.20 ns hold margin at the fast corner, and they put the growth path 0.23 ns faster than the routed one.
 
-For the second run we fitted the wire RC to the extraction of this layout (``make pnr_rc``, which writes ``syn/layer_rc.tcl``), set the latency of ``clk_io`` to the extracted 0.99 ns earliest sink, rounded to 1.0 ns, and raised the hold margin to 0.15 ns. On the routed first layout, the placement estimate with the fitted RC gives a tree of 1.10 to 1.32 ns at the slow corner and 0.53 to 0.67 ns at the fast one, against the extracted 0.99 to 1.18 ns and 0.45 to 0.58 ns.
+Second run
+~~~~~~~~~~
 
-The slowest path at every stage runs from the basis bit of the scheduler's context (``ctx.basis``) through the predecoder and the seed search of the defect extractor, over the seed port into the forest's write arbitration and the address compare of ``last_write_hit_q``. It has about 50 levels of logic, and the first 7 ns are extractor logic only. Its slack was 0.08 ns on the global-route estimate and 0.66 ns after extraction. A register on the extractor's seed output, or on the forest's seed input before its write port, would halve it.
+A second run on this tree added a setup margin of 0.20 ns (``SETUP_SLACK_MARGIN``) to the repairs, aimed at the APB read path. Its global-route repair could not reach the margin and ended at -0.046 ns on the forest's write-hit compare (``u_forest.last_write_hit_q``).
 
-A second run on the same tree, with these settings, and a run on the tree of this release (34,288 cells in ``make synth``) were still in detailed routing when this page was written, so neither has figures yet, and ``make pnr`` has not passed on any tree.
+What a passing layout needs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Pin access found an access point for every macro pin. KLayout DRC, LVS and a simulation of the routed netlist have not been run.
+Both misses need RTL changes, which a new layout must then confirm. The growth path needs a register stage between the candidate read pointer and the row update. The APB read data must leave the port-to-port route, for example by registering ``prdata`` from the setup phase of the transfer, which the zero-wait-state read of the interface specification allows but which moves the sampling of read-to-clear registers one cycle earlier. The lower bound of ``clk_io`` must follow the tree of the layout that is released (0.399 ns in the run above).
 
 Gate-level simulation
 ---------------------
 
-``make gls`` reads the netlist that ``make synth`` writes (``results/ihp-sg13g2/ufd/base/1_2_yosys.v`` under ``$(BUILD)/synth``) with the standard-cell models and the SRAM models of the PDK, in Icarus with ``-gno-specify``. The SRAM models are compiled with ``FUNCTIONAL``, because their timing variant drives the memory through the delayed nets of its specify block, which ``-gno-specify`` leaves undriven.
+``make gls`` reads the netlist that ``make synth`` writes (``results/ihp-sg13g2/ufd/base/1_2_yosys.v`` under ``$(BUILD)/synth``) with the standard-cell models and the SRAM models of the PDK, in Icarus. ``make gls_pnr`` runs the same bench on the netlist of ``make pnr`` (``6_final.v`` under ``$(BUILD)/pnr``), which also holds the clock buffers, hold delay cells and tie cells. The flow has already taken the fill cells and antenna diodes out of it. The SRAM models are compiled with ``FUNCTIONAL``, because their timing variant drives the memory through the delayed nets of its specify block.
+
+The clock tree of the routed netlist reaches the flops through zero-delay buffers, so a flop clocked through fewer buffers could pass its new value to one clocked through more in the same time step. The bench therefore gives every flop a clock-to-output delay of 0.1 ns by SDF (one file per flop master, written by ``dv/gls/reset_flops.py``) and fails any flop output that changes in the time step of its clock edge. The run tests the logic with an ideal clock and leaves timing to STA. Icarus reports an SDF line that it cannot apply and carries on, so any SDF message in the log fails the run.
 
 A small C program (``dv/gls/gls_vectors.c``) generates one experiment with the seeded noise of the reference model, feeds every input beat to the whole-block model and writes the input beats, the expected output beats and their counts into files that the bench reads with ``$readmemh``. The files are made at build time in ``$(BUILD)/gls``.
 
@@ -158,6 +168,6 @@ The default experiment is seed 2, six rounds at p = q = 1 %. It has 24 input bea
 Result
 ~~~~~~
 
-``make gls`` passes on the netlist of ``make synth`` from the tree of this release (34,288 cells). 1,149 of the 3,533 flops have a constant next state under reset, and all of them hold their reset values after reset. Every control output is known in each of the 615 cycles, 15 of 15 output beats match the model, and every register read matches. It also passed on the earlier tree of the layout runs (36,025 cells, 1,201 of 3,789 flops, 618 cycles).
+``make gls`` passes on the netlist of ``make synth`` from this tree (34,288 cells). 1,149 of the 3,533 flops have a constant next state under reset, and all of them hold their reset values after reset. Every control output is known in each of the 615 cycles, 15 of 15 output beats match the model, and every register read matches. It also passed on the earlier tree of the layout runs (36,025 cells, 1,201 of 3,789 flops, 618 cycles). ``make gls_pnr`` passes on the routed netlist of the run on this tree (38,482 cells, since the flow leaves the 104 antenna diodes out of it), with the same 1,149 reset flops, 615 cycles and 15 of 15 beats. During that layout, the netlists written from its placement, clock-tree and global-route databases passed as well, and so did an experiment of 33 rounds (42 output beats) on the global-route netlist.
 
 An earlier netlist of the scheduler left ``u_scheduler.head_ptr[0]`` unknown after reset in just this way, and ``m_axis_tvalid`` then became unknown in cycle 51. In the RTL the reset branch sets that pointer whatever the other signals are, so the unknown came from the way synthesis built the logic and not from the RTL. The current netlist builds it differently, and no RTL change was made for it. Because the cause lies in how synthesis restructures the logic, it can come back with any netlist, and the reset check above reports it by flop name. We confirmed that by planting exactly that logic on ``u_scheduler.head_ptr[0]`` in a copy of the netlist: the check reported that flop and the run failed, although all 15 output beats of this short experiment still matched.
