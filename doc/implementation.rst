@@ -143,7 +143,7 @@ The global-route estimates missed in both directions. They put the clock tree ab
 Second run
 ~~~~~~~~~~
 
-A second run on this tree added a setup margin of 0.20 ns (``SETUP_SLACK_MARGIN``) to the repairs, aimed at the APB read path. Its global-route repair could not reach the margin and ended at -0.046 ns on the forest's write-hit compare (``u_forest.last_write_hit_q``).
+A second run on this tree added a setup margin of 0.20 ns (``SETUP_SLACK_MARGIN``) to the repairs, aimed at the APB read path. Its global-route repair could not reach the margin and ended at -0.046 ns on the forest's write-hit compare (``u_forest.last_write_hit_q``). Its detailed routing ended with no DRC violation, and it was still in antenna repair when this page was written.
 
 What a passing layout needs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

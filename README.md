@@ -57,13 +57,14 @@ The RTL file list is `rtl/ufd.f` (top module `ufd_top`), and `rtl/ufd_sva.f` add
 | `make accuracy` | logical failure rate at p = q = 1 % over 10,000 experiments of 33 rounds, against the global decoder |
 | `make synth` | synthesis in the OpenROAD flow on IHP SG13G2 and slow-corner timing of the netlist; `SYNTH_HIERARCHICAL=1` keeps the hierarchy to give figures per unit |
 | `make gls` | the netlist of `make synth` in Icarus, from X, against the reference model |
+| `make gls_pnr` | the same test on the routed netlist of `make pnr` |
 | `make pnr` | layout of the whole block in the OpenROAD flow, then the checks of `syn/pnr_report.py` |
 
-CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` as timed stages, and fails when any stage fails. `make latency`, `make accuracy`, `make synth`, `make gls` and `make pnr` run outside CI. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
+CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` as timed stages, and fails when any stage fails. `make latency`, `make accuracy`, `make synth`, `make gls`, `make gls_pnr` and `make pnr` run outside CI. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
 
 ## Results
 
-Every figure below was measured on this tree, except the layout, whose best run was made on an earlier one.
+Every figure below was measured on this RTL. The layout has not passed, so this tree is not released as 1.0.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -72,13 +73,15 @@ Every figure below was measured on this tree, except the layout, whose best run 
 | Logical failure rate against the global decoder, p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 31 against 27 failures, ratio 1.148 (95 % interval of the ratio 0.891 to 1.479) | `make accuracy` |
 | Standard cells, flat | under 35,000 | 34,288 (3,533 flip-flops) | `make synth` |
 | SRAM macro bits | under 65,536 | 61,440 (ten macros) | `make synth` |
-| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +5.22 ns | `make synth` |
+| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +4.47 ns (port to port, `rst_n` to `prdata`), +6.29 ns between flops | `make synth` |
+| Ports without a minimum and a maximum delay, unconstrained endpoints | 0 each | 0 and 0 | `make synth` |
 | Formal proofs | all pass | 6 of 6, unbounded | `make formal` |
 | Line and branch coverage of the RTL | 90 % each, every cover point | 98.2 % lines, 97.1 % branches, 58 of 58 cover points hit | `make coverage` |
 | Mutants | 30 killed, at most two waived | 28 of 30 killed, 2 waived with their reason | `make mutants` |
-| Tests | all pass | 182 of 183 pass; the other is the listed known failure below | `make test` |
-| Layout at 64 MHz, both corners | every net routed, no DRC violation, no negative slack | not passed. On an earlier tree (36,025 cells in `make synth`) every net was routed with no DRC or antenna violation and setup was met (+0.66 ns slow, +5.05 ns fast), but hold missed by 0.21 ns (slow) and 0.37 ns (fast), and the layout held 37,301 cells. Runs on this tree were not finished. | `make pnr` |
-| Gate-level test | passes, control outputs known after reset | passes: one experiment of 6 rounds matches the model beat for beat, and every control output is known from the first cycle after reset | `make gls` |
+| Tests | all pass | 183 of 184 pass; the other is the listed known failure below | `make test` |
+| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | not passed. Every net routed with no DRC or antenna violation, and hold was met (+0.308 ns slow, +0.074 ns fast), but setup missed at the slow corner by 0.266 ns (two growth flops and 13 `prdata` outputs), and the fast corner's earliest clock sink (0.399 ns) lay below the 0.45 ns bound of `clk_io`. The layout held 38,586 cells, 4,180 of them hold cells and 5,053 tie cells. | `make pnr` |
+| Gate-level test | passes, control outputs known after reset | passes: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle after reset, and all 1,149 flops that reset sets hold their values | `make gls` |
+| Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (38,482 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,149 flops that reset sets hold their values | `make gls_pnr` |
 
 The latency and accuracy figures were measured on the top-level testbench, which also checks every record and frame against the reference model. `make test` runs both measurements at a smaller size (5,000 rounds and 1,000 experiments).
 
@@ -104,7 +107,8 @@ Cells and flip-flops per unit, from a hierarchical run of the same tree (`make s
 | Issue | Reason or state |
 | --- | --- |
 | `top/reset_peel_seed` fails on its own trigger | The test resets the block at a seed that finds the peel unit busy. Seeds are written to the peel unit as they fire, during extraction, when it has no walk to do, so the event never comes and the test's watchdog ends it. It stays in the suite as a listed known failure. `top/reset_peel_union` covers a reset with the peel unit busy. |
-| `make pnr` has not passed, so this tree is not released as 1.0 | The requirements make a passing layout a condition of release. An earlier layout attempt, on a tree of 56,121 cells, reached detailed routing with 40,000 violations and a setup miss of 16 ps, and was stopped. The best run, on a tree of 36,025 cells with ten macros on a 3000 by 860 um die, routed cleanly and met setup at both corners, but missed hold by 0.21 ns (slow) and 0.37 ns (fast), at macro data pins and outputs, because the wire estimates before extraction put the clock tree 0.5 ns later than it was. The wire RC is now fitted to that extraction and the port latency set from it. Layouts with these settings, of that tree and of this one, were still routing when this tree was cut. The layout also counts 37,301 cells with its clock buffers and hold cells, which `syn/pnr_report.py` checks against the synthesis limit. |
+| `make pnr` has not passed, so this tree is not released as 1.0 | The requirements make a passing layout a condition of release. The run on this RTL routed cleanly and met hold at both corners, with the port latency bounded at both corners and a hold margin of 0.20 ns, but missed setup at the slow corner by 0.266 ns. One failing path runs about 30 levels from the growth issue unit's candidate read pointer to the growth row register. The other is the APB read path from `psel` and `paddr` to `prdata`, whose hold cells for the port latency range cost it its setup. The fast corner's clock tree also started 0.05 ns earlier than the lower bound of `clk_io`. A second run with a setup margin of 0.20 ns had already missed setup by 0.046 ns at its global-route estimate, on the forest's write-hit compare, and was still in antenna repair when this tree was cut. Both paths need RTL changes and a new layout (Implementation, section What a passing layout needs). |
+| Some top-level tests hold only under their listed settings | Seed sweeps outside CI found three tests that fail on their own premise with other settings, while every output beat still matched the model. The race tests calibrate their offsets without input gaps and miss distances of their sweep with `+gap`. `reset_phase` waits for more events than its traffic makes when `reset_nth` is set high. `capacity` below p = 7 % need not abort a basis, which it requires. |
 | The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart (the 95 % interval of the ratio spans about 0.9 to 1.5), and the CI-size run of 1,000 experiments is a weak gate. |
 | The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this release is 712 cells. |
 | The step-63 and tree-walk limits are never reached at the top level | Growth always reaches B long before step 63 with weights of 3 at most. Both aborts are tested at unit level (lowered limit in the model, a forced cyclic tree in the peel testbench). |
