@@ -110,7 +110,7 @@ Cells and flip-flops per unit, from a hierarchical run of the same tree (`make s
 | `make pnr` has not passed, so this tree is not released as 1.0 | The requirements make a passing layout a condition of release. The run on this RTL routed cleanly and met hold at both corners, with the port latency bounded at both corners and a hold margin of 0.20 ns, but missed setup at the slow corner by 0.266 ns. One failing path runs about 30 levels from the growth issue unit's candidate read pointer to the growth row register. The other is the APB read path from `psel` and `paddr` to `prdata`, whose hold cells for the port latency range cost it its setup. The fast corner's clock tree also started 0.05 ns earlier than the lower bound of `clk_io`. A second run with a setup margin of 0.20 ns had already missed setup by 0.046 ns at its global-route estimate, on the forest's write-hit compare, and was still in antenna repair when this tree was cut. Both paths need RTL changes and a new layout (Implementation, section What a passing layout needs). |
 | Some top-level tests hold only under their listed settings | Seed sweeps outside CI found three tests that fail on their own premise with other settings, while every output beat still matched the model. The race tests calibrate their offsets without input gaps and miss distances of their sweep with `+gap`. `reset_phase` waits for more events than its traffic makes when `reset_nth` is set high. `capacity` below p = 7 % need not abort a basis, which it requires. |
 | The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart (the 95 % interval of the ratio spans about 0.9 to 1.5), and the CI-size run of 1,000 experiments is a weak gate. |
-| The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this release is 712 cells. |
+| The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this tree is 712 cells. |
 | The step-63 and tree-walk limits are never reached at the top level | Growth always reaches B long before step 63 with weights of 3 at most. Both aborts are tested at unit level (lowered limit in the model, a forced cyclic tree in the peel testbench). |
 | A window that waits 2^20 cycles or more reports its latency modulo 2^20 | The scheduler's cycle stamps are 20 bits wide. Below that the latency registers saturate at 65,535, as the interface specification states. Such a wait needs the output stalled for over 16 ms. |
 | One hazard of the review cases was not reached | In `top/top_layer_match` the last predecoder match is always accepted a cycle before `extract_done`, so a match accepted in the `extract_done` cycle itself never occurred. |
