@@ -143,7 +143,7 @@ The global-route estimates missed in both directions. They put the clock tree ab
 Second run
 ~~~~~~~~~~
 
-A second run on this tree added a setup margin of 0.20 ns (``SETUP_SLACK_MARGIN``) to the repairs, aimed at the APB read path. Its global-route repair could not reach the margin and ended at -0.046 ns on the forest's write-hit compare (``u_forest.last_write_hit_q``). Its detailed routing ended with no DRC violation, and it was still in antenna repair when this page was written.
+A second run on this tree added a setup margin of 0.20 ns (``SETUP_SLACK_MARGIN``) to the repairs, aimed at the APB read path. Its global-route repair could not reach the margin and ended at -0.046 ns on the forest's write-hit compare (``u_forest.last_write_hit_q``). It routed every net with no DRC or antenna violation in 38,663 cells, and missed by more than the first run: setup -0.557 ns at the slow corner on eight growth row flops of the same path (the APB read path came to -0.036 ns), hold -0.121 ns at the fast corner on 16 control and address pins of the 64x64 macros, and a fast-corner earliest sink of 0.401 ns. The setup margin therefore does not help, and the first run is the best figure.
 
 What a passing layout needs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

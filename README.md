@@ -79,7 +79,7 @@ Every figure below was measured on this RTL. The layout has not passed, so this 
 | Line and branch coverage of the RTL | 90 % each, every cover point | 98.2 % lines, 97.1 % branches, 58 of 58 cover points hit | `make coverage` |
 | Mutants | 30 killed, at most two waived | 28 of 30 killed, 2 waived with their reason | `make mutants` |
 | Tests | all pass | 183 of 184 pass; the other is the listed known failure below | `make test` |
-| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | not passed. Every net routed with no DRC or antenna violation, and hold was met (+0.308 ns slow, +0.074 ns fast), but setup missed at the slow corner by 0.266 ns (two growth flops and 13 `prdata` outputs), and the fast corner's earliest clock sink (0.399 ns) lay below the 0.45 ns bound of `clk_io`. The layout held 38,586 cells, 4,180 of them hold cells and 5,053 tie cells. | `make pnr` |
+| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | not passed. Best of two runs: every net routed with no DRC or antenna violation, and hold was met (+0.308 ns slow, +0.074 ns fast), but setup missed at the slow corner by 0.266 ns (two growth flops and 13 `prdata` outputs), and the fast corner's earliest clock sink (0.399 ns) lay below the 0.45 ns bound of `clk_io`. The layout held 38,586 cells, 4,180 of them hold cells and 5,053 tie cells. | `make pnr` |
 | Gate-level test | passes, control outputs known after reset | passes: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle after reset, and all 1,149 flops that reset sets hold their values | `make gls` |
 | Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (38,482 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,149 flops that reset sets hold their values | `make gls_pnr` |
 
@@ -107,7 +107,7 @@ Cells and flip-flops per unit, from a hierarchical run of the same tree (`make s
 | Issue | Reason or state |
 | --- | --- |
 | `top/reset_peel_seed` fails on its own trigger | The test resets the block at a seed that finds the peel unit busy. Seeds are written to the peel unit as they fire, during extraction, when it has no walk to do, so the event never comes and the test's watchdog ends it. It stays in the suite as a listed known failure. `top/reset_peel_union` covers a reset with the peel unit busy. |
-| `make pnr` has not passed, so this tree is not released as 1.0 | The requirements make a passing layout a condition of release. The run on this RTL routed cleanly and met hold at both corners, with the port latency bounded at both corners and a hold margin of 0.20 ns, but missed setup at the slow corner by 0.266 ns. One failing path runs about 30 levels from the growth issue unit's candidate read pointer to the growth row register. The other is the APB read path from `psel` and `paddr` to `prdata`, whose hold cells for the port latency range cost it its setup. The fast corner's clock tree also started 0.05 ns earlier than the lower bound of `clk_io`. A second run with a setup margin of 0.20 ns had already missed setup by 0.046 ns at its global-route estimate, on the forest's write-hit compare, and was still in antenna repair when this tree was cut. Both paths need RTL changes and a new layout (Implementation, section What a passing layout needs). |
+| `make pnr` has not passed, so this tree is not released as 1.0 | The requirements make a passing layout a condition of release. The run on this RTL routed cleanly and met hold at both corners, with the port latency bounded at both corners and a hold margin of 0.20 ns, but missed setup at the slow corner by 0.266 ns. One failing path runs about 30 levels from the growth issue unit's candidate read pointer to the growth row register. The other is the APB read path from `psel` and `paddr` to `prdata`, whose hold cells for the port latency range cost it its setup. The fast corner's clock tree also started 0.05 ns earlier than the lower bound of `clk_io`. A second run with a setup margin of 0.20 ns (the setting of this tree) also routed cleanly but missed further, with setup -0.557 ns on the same growth path and hold -0.121 ns at macro control pins at the fast corner. Both paths need RTL changes and a new layout (Implementation, section What a passing layout needs). |
 | Some top-level tests hold only under their listed settings | Seed sweeps outside CI found three tests that fail on their own premise with other settings, while every output beat still matched the model. The race tests calibrate their offsets without input gaps and miss distances of their sweep with `+gap`. `reset_phase` waits for more events than its traffic makes when `reset_nth` is set high. `capacity` below p = 7 % need not abort a basis, which it requires. |
 | The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart (the 95 % interval of the ratio spans about 0.9 to 1.5), and the CI-size run of 1,000 experiments is a weak gate. |
 | The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this tree is 712 cells. |
