@@ -141,53 +141,31 @@ if {[string trim $text] == ""} {
   puts "layout_report: unread check_setup output: $text"
 }
 
-# Ports other than the clock without both a minimum and a maximum external delay. The STA has no
-# query for port delays, so we read them back from the constraints it writes out, where a line
-# without -min, -max, -rise or -fall applies to both values of that option.
-set sdc_path [file join $::env(OBJECTS_DIR) layout_report.sdc]
-write_sdc -no_timestamp $sdc_path
-set sdc [open $sdc_path]
-set delays [split [read $sdc] "\n"]
-close $sdc
-file delete $sdc_path
-array set found {}
-foreach line $delays {
-  if {![regexp {^set_(input|output)_delay .*\[get_ports \{(.+)\}\]$} $line -> direction port]} {
-    continue
-  }
-  foreach {extreme other_extreme} {min max max min} {
-    foreach {edge other_edge} {rise fall fall rise} {
-      if {![string match "* -$other_extreme *" $line] && ![string match "* -$other_edge *" $line]} {
-        set found($direction,$port,$extreme,$edge) 1
-      }
-    }
-  }
-}
+# Ports other than the clock without both a minimum and a maximum external delay
+source [file join $::env(UFD_ROOT) syn port_delays.tcl]
 set clock_ports {}
 foreach clock [all_clocks] {
   foreach source [get_property $clock sources] {
     lappend clock_ports [get_full_name $source]
   }
 }
+set inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni $clock_ports} {
+    lappend inputs $port
+  }
+}
 set ports_without_delays 0
-foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
-  foreach port $ports {
-    set name [get_full_name $port]
-    if {$name in $clock_ports} {
-      continue
-    }
-    set missing {}
-    foreach extreme {min max} {
-      if {![info exists found($direction,$name,$extreme,rise)] \
-          || ![info exists found($direction,$name,$extreme,fall)]} {
-        lappend missing $extreme
-      }
-    }
-    if {$missing != {}} {
-      incr ports_without_delays
-      puts $stream "port_without_delay $direction $name [join $missing ,]"
+foreach entry [ports_without_delays $inputs [all_outputs]] {
+  lassign $entry direction name absent
+  set missing {}
+  foreach extreme {min max} {
+    if {[lsearch -glob $absent "$extreme *"] >= 0} {
+      lappend missing $extreme
     }
   }
+  incr ports_without_delays
+  puts $stream "port_without_delay $direction $name [join $missing ,]"
 }
 puts $stream "ports_without_delays $ports_without_delays"
 close $stream
