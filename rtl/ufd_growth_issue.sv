@@ -1,6 +1,7 @@
 // Order keeping for one growth scan: finds, attaches and pushes.
 // Candidate finds run ahead of the scan. Each candidate's detector waits in a small table from its
-// request on, its root joins it when the find returns, and the scan visits the oldest entry. Each
+// request on, its root joins it when the find returns, and the oldest entry moves into a head
+// register, from which the scan visits it. Each
 // visit leaves a set of edge actions, which we hand out as an attach stream and a push stream, each
 // in direction order and one per cycle. A push that depends on a neighbor's root waits in the push
 // FIFO for that find, so pushes still leave in specification order although the roots come later.
@@ -127,7 +128,15 @@ module ufd_growth_issue
   cand_ptr_t                     cand_req_ptr_q;
   cand_ptr_t                     cand_rsp_ptr_q;
   cand_ptr_t                     cand_read_ptr_q;
-  cand_t                         cand_head;
+  cand_ptr_t                     cand_fill_ptr_q;
+  cand_t                         cand_fill;
+  logic                          fill_ready;
+  logic                          fill_bypass;
+  logic                          head_take;
+  logic                          head_load;
+  logic                          head_valid_q;
+  cand_place_t                   head_place_q;
+  cand_t                         head_entry_q;
   vertex_t                       check_root;
   logic                          differs;
   logic                          differs_empty;
@@ -294,12 +303,15 @@ module ufd_growth_issue
   assign rsp_neighbor = find.rsp_valid && find_kinds_q[0];
   assign rsp_cand = find.rsp_valid && !find_kinds_q[0];
 
-  // Candidate table, a FIFO whose entries are written in two halves
+  // Candidate table, a FIFO whose entries are written in two halves. The read pointer counts
+  // visits and the fill pointer the entries moved into the head register, so the head keeps its
+  // table entry until it is visited.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       cand_req_ptr_q  <= '0;
       cand_rsp_ptr_q  <= '0;
       cand_read_ptr_q <= '0;
+      cand_fill_ptr_q <= '0;
     end else begin
       if (cand_load) begin
         cand_req_ptr_q <= cand_req_ptr_q + 1'b1;
@@ -309,6 +321,9 @@ module ufd_growth_issue
       end
       if (cand_pop && cand_valid) begin
         cand_read_ptr_q <= cand_read_ptr_q + 1'b1;
+      end
+      if (head_load) begin
+        cand_fill_ptr_q <= cand_fill_ptr_q + 1'b1;
       end
     end
   end
@@ -327,23 +342,50 @@ module ufd_growth_issue
     end
   end
 
-  // Head select as a loop, which synthesizes smaller than an array index
+  // Fill select as a loop, which synthesizes smaller than an array index
   always_comb begin
-    cand_head  = '0;
+    cand_fill  = '0;
     cand_place = '0;
     for (int unsigned index = 0; index < CAND_DEPTH; index++) begin
-      if (cand_read_ptr_q[CAND_INDEX_W-1:0] == CAND_INDEX_W'(index)) begin
-        cand_head  = cand_entry_q[index];
+      if (cand_fill_ptr_q[CAND_INDEX_W-1:0] == CAND_INDEX_W'(index)) begin
+        cand_fill  = cand_entry_q[index];
         cand_place = cand_place_q[index];
       end
     end
   end
 
-  assign cand_det    = cand_place.det;
-  assign cand_last   = cand_place.last;
-  assign cand_valid  = (cand_rsp_ptr_q != cand_read_ptr_q);
-  assign cand_root   = cand_head.root;
-  assign cand_active = cand_head.active;
+  // Head register. It takes the next entry in the cycle its root returns, straight from the
+  // response when nothing older waits, so the visit starts from flops a cycle after the
+  // response, as it would from the table.
+  assign fill_ready = (cand_rsp_ptr_q != cand_fill_ptr_q);
+  assign fill_bypass = rsp_cand && !fill_ready;
+  assign head_take = !head_valid_q || cand_pop;
+  assign head_load = head_take && (fill_ready || fill_bypass);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_valid_q <= 1'b0;
+    end else if (head_take) begin
+      head_valid_q <= fill_ready || fill_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_place_q <= cand_place;
+      if (fill_ready) begin
+        head_entry_q <= cand_fill;
+      end else begin
+        head_entry_q <= '{root: find.rsp_root, active: find.rsp_parity && !find.rsp_boundary};
+      end
+    end
+  end
+
+  assign cand_det    = head_place_q.det;
+  assign cand_last   = head_place_q.last;
+  assign cand_valid  = head_valid_q;
+  assign cand_root   = head_entry_q.root;
+  assign cand_active = head_entry_q.active;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // A neighbor's root is compared with the visit's root as it returns. Both FIFOs hold at most

@@ -42,7 +42,11 @@ module ufd_growth_checker
     input logic                            cur_finds_left,
     input logic        [              2:0] rows_left,
     input logic        [              2:0] rows_pending,
-    input logic                            issue_mask_any
+    input logic                            issue_mask_any,
+    input logic                            head_valid,
+    input logic        [              3:0] head_ptr,
+    input logic        [              3:0] fill_ptr,
+    input logic        [              3:0] rsp_ptr
 );
 
   localparam int unsigned FIND_LIMIT = 8;
@@ -259,6 +263,14 @@ module ufd_growth_checker
   a_left_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (rows_left & ~rows_pending) == '0);
 
+  // The head register holds the table entry at the read pointer, and it is full exactly when
+  // that entry's root is back
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (rsp_ptr != head_ptr));
+
+  a_head_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_ptr == head_ptr + 4'(head_valid));
+
   // A neighbor's root always finds the root of its visit waiting
   a_check_root :
   assert property (@(posedge clk) disable iff (!rst_n) neighbor_response |-> !check_root_empty);
@@ -317,5 +329,9 @@ bind ufd_growth ufd_growth_checker u_growth_checker (
     .cur_finds_left   (left_q[ROW_CUR]),
     .rows_left        (left_q),
     .rows_pending     (pending_q),
-    .issue_mask_any   (issue_mask_q != '0)
+    .issue_mask_any   (issue_mask_q != '0),
+    .head_valid       (u_issue.head_valid_q),
+    .head_ptr         (u_issue.cand_read_ptr_q),
+    .fill_ptr         (u_issue.cand_fill_ptr_q),
+    .rsp_ptr          (u_issue.cand_rsp_ptr_q)
 );
