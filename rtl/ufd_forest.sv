@@ -183,6 +183,8 @@ module ufd_forest
   logic winner_grant;
   logic late_write;
   vertex_t late_addr;
+  logic write_hit;
+  logic late_hit;
   word_t late_data;
 
   // Union output and active count
@@ -307,6 +309,7 @@ module ufd_forest
     write_now = 1'b0;
     write_addr = BOUNDARY_VERTEX;
     write_data = BOUNDARY_WORD;
+    write_hit = (issue_vertex_q == BOUNDARY_VERTEX);
     split_urgent = 1'b0;
     if (flush) begin
       write_now = 1'b0;
@@ -316,14 +319,17 @@ module ufd_forest
       write_now  = 1'b1;
       write_addr = seed_in.vertex;
       write_data = root_word('0, 1'b1, 1'b0);
+      write_hit  = (issue_vertex_q == seed_in.vertex);
     end else if (attach_in.fire) begin
       write_now  = 1'b1;
       write_addr = attach_in.vertex;
       write_data = child_word(attach_in.root);
+      write_hit  = (issue_vertex_q == attach_in.vertex);
     end else if (split_full) begin
       write_now = 1'b1;
       write_addr = split_front.target;
       write_data = child_word(split_front.parent);
+      write_hit = (issue_vertex_q == split_front.target);
       split_urgent = 1'b1;
     end
   end
@@ -367,6 +373,11 @@ module ufd_forest
   assign late_write = loser_grant || winner_grant || split_idle;
   assign late_addr = loser_grant ? loser_vertex_q : winner_grant ? winner_vertex_q :
       split_front.target;
+
+  // Each address is compared with the issued read before the grants settle, so the write-hit
+  // register only waits for the grant select and not for a compare behind it
+  assign late_hit = loser_grant ? (issue_vertex_q == loser_vertex_q) :
+      winner_grant ? (issue_vertex_q == winner_vertex_q) : (issue_vertex_q == split_front.target);
   assign late_data = loser_grant ? loser_word : winner_grant ? winner_word : child_word(
       split_front.parent
   );
@@ -395,7 +406,7 @@ module ufd_forest
     end else begin
       issue_valid_q <= read_now;
       word_valid_q <= issue_valid_q;
-      last_write_hit_q <= mem_we && (mem_addr == issue_vertex_q);
+      last_write_hit_q <= write_now ? write_hit : (late_write && late_hit);
     end
   end
 
