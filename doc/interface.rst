@@ -127,7 +127,13 @@ When ``m_axis_tready`` is low, records wait, then finished windows wait in a two
 Registers
 ---------
 
-All registers are 32 bits. Reads of unused bits return 0. PREADY is high in every cycle out of reset, so each access takes the two APB cycles. An address outside the map answers with PSLVERR, reads 0 and changes nothing. A write updates only the byte lanes whose PSTRB bit is set.
+All registers are 32 bits. Reads of unused bits return 0. An address outside the map answers with PSLVERR, reads 0 and changes nothing. A write updates only the byte lanes whose PSTRB bit is set.
+
+``prdata``, ``pready`` and ``pslverr`` are driven from flops. The block captures the response of a transfer in its setup phase and presents it in the access phase, with PREADY high, so each access takes the two APB cycles with no wait state. Outside the access phase PREADY and PSLVERR are low and PRDATA is 0, and PRDATA is also 0 in the access phase of a write. The one exception is a setup phase in a cycle where the block is still in reset (see Reset below). Its access phase then starts with PREADY low, the response is captured in that cycle, and the transfer completes in the next one, with one wait state.
+
+A read returns the value that the register holds in the setup cycle of the transfer. A register takes an event at the clock edge that ends the cycle of the event, so the read includes every event up to the cycle before the setup phase. An event in the setup cycle or in the access cycle (a flag set, a counter step, a new high-water mark or a new LATENCY_LAST) is not seen by this read but by the next one. STATUS returns busy, backlog and windows waiting as they are in the setup cycle. A write takes effect at the end of its access phase, so a read that directly follows a write sees the written value.
+
+For example, take a read of ROUNDS with its setup phase in cycle ``s``. Rounds stored in cycles ``s - 1`` and earlier are counted in the value returned in cycle ``s + 1``. A round stored in cycle ``s`` or ``s + 1`` is not, and a read with its setup phase in cycle ``s + 2`` counts both.
 
 ======  =============  ====  ========================================================
 Offset  Name           Type  Fields
@@ -191,4 +197,8 @@ Ordering
 Reset
 -----
 
-While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low. Reset returns every unit to idle, empties the window store, closes any open experiment without a trailer, drops any records not yet sent, clears the frames, carries and error flags, and sets every register to its reset value. Memories are not cleared, and no result depends on their contents. Each port accepts a transfer in the first cycle after ``rst_n`` rises.
+The block registers ``rst_n`` once before any unit sees it, so that no input reaches an output through logic alone. Reset therefore acts one cycle after ``rst_n``. Let edge ``R`` be the first rising edge of ``clk`` at which ``rst_n`` is sampled low. From edge ``R`` on, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0. A transfer that completes at edge ``R`` is still taken as normal, and the units are reset at the edges from ``R + 1`` on, for as long as ``rst_n`` was low one edge earlier.
+
+Reset returns every unit to idle, empties the window store, closes any open experiment without a trailer, drops any records not yet sent, clears the frames, carries and error flags, and sets every register to its reset value. Memories are not cleared, and no result depends on their contents.
+
+Let edge ``H`` be the first rising edge at which ``rst_n`` is sampled high again. The last reset edge is ``H``, and each port accepts a transfer from the cycle that follows edge ``H`` on. That is the second cycle in which ``rst_n`` is high. An APB setup phase in the first cycle with ``rst_n`` high meets the wait state described under Registers, and a setup phase in the second cycle completes with none. One low sample of ``rst_n`` is a complete reset.

@@ -257,8 +257,8 @@ module ufd_frame_out
 
   assign m_axis_tdata = (present_step[2*FRAME_BEATS-1:0] != '0) ? frame_word : AXIS_W'(out_data);
 
-  // Gated with rst_n so that TVALID is low from the first reset cycle, before any edge has
-  // reset the flop
+  // Gated with reset so that TVALID is low from the edge that starts reset, before the next
+  // edge has reset the flop
   assign m_axis_tvalid = valid_q && rst_n;
 
   // Trailer in flight

@@ -104,8 +104,8 @@ module ufd_ingest
   det_row_t                  outcome_z;
 
   // Input handshake
-  // TREADY looks only at the event stage and the store, never at TVALID. It is gated by
-  // rst_n directly so that it is low in reset and high in the first cycle after.
+  // TREADY looks only at the event stage and the store, never at TVALID. The top registers
+  // reset, so the gate here is a flop and TREADY is low from the first edge of reset.
   assign s_axis_tready = rst_n && (!event_valid || event_consume);
   assign beat_accept   = s_axis_tvalid && s_axis_tready;
   assign beat_marks    = marks_seen | marks_t'(s_axis_tuser);

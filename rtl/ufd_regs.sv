@@ -1,4 +1,7 @@
-// APB4 register block with zero wait states and side-effect-free reads
+// APB4 register block with side-effect-free reads. Read data, PREADY and PSLVERR all come from
+// flops: the setup phase captures the addressed register and the access phase drives it, so a
+// transfer needs no wait state. Only a setup phase that falls in reset costs one, because its
+// capture was lost.
 module ufd_regs
   import ufd_pkg::*;
 (
@@ -83,7 +86,12 @@ module ufd_regs
   logic [   COUNTERS-1:0] counter_event;
   logic [   COUNTERS-1:0] counter_clear;
   logic [WORD_ADDR_W-1:0] counter_word  [COUNTERS];
-  logic                   reading;
+  logic                   setup_capture;
+  logic                   capture_read;
+  logic [           31:0] read_data;
+  logic [           31:0] prdata_q;
+  logic                   pready_q;
+  logic                   pslverr_q;
   logic                   irq_q;
   logic                   unused_inputs;
 
@@ -101,16 +109,13 @@ module ufd_regs
 
   assign unused_inputs = ^{pprot, paddr[1:0], pwdata[31:9], pwdata[7:6], pstrb[3:2]};
 
-  // Zero wait states, so PREADY simply follows reset
-  assign pready = rst_n;
-
-  // Access decode
+  // Access decode. Every cycle of a transfer but its last captures the response, so PREADY is
+  // high in the access phase that follows a setup phase out of reset.
   assign word_addr = paddr[7:2];
-  assign access = psel && penable && pready;
+  assign access = psel && penable && pready_q;
+  assign setup_capture = psel && !access;
   assign mapped = (word_addr <= ADDR_CAPACITY_ERRS);
   assign write = access && pwrite && mapped;
-
-  assign pslverr = access && !mapped;
 
   // Configuration
   always_ff @(posedge clk) begin
@@ -211,48 +216,65 @@ module ufd_regs
 
   // Read data
   // Each selected field is ORed into zero, which maps smaller than a case multiplexer
-  assign reading = access && !pwrite;
+  assign capture_read = setup_capture && !pwrite;
 
   always_comb begin
-    prdata = '0;
-    if (reading && word_addr == ADDR_ID) begin
-      prdata = prdata | ID_VALUE;
+    read_data = '0;
+    if (capture_read && word_addr == ADDR_ID) begin
+      read_data = read_data | ID_VALUE;
     end
-    if (reading && word_addr == ADDR_CTRL) begin
-      prdata[1:0] = prdata[1:0] | cfg.weight_space;
-      prdata[3:2] = prdata[3:2] | cfg.weight_time;
-      prdata[5:4] = prdata[5:4] | cfg.weight_bound;
-      prdata[8]   = prdata[8] | cfg.predecoder_en;
+    if (capture_read && word_addr == ADDR_CTRL) begin
+      read_data[1:0] = read_data[1:0] | cfg.weight_space;
+      read_data[3:2] = read_data[3:2] | cfg.weight_time;
+      read_data[5:4] = read_data[5:4] | cfg.weight_bound;
+      read_data[8]   = read_data[8] | cfg.predecoder_en;
     end
-    if (reading && word_addr == ADDR_STATUS) begin
-      prdata[0]     = prdata[0] | busy;
-      prdata[1]     = prdata[1] | experiment_open;
-      prdata[14:8]  = prdata[14:8] | backlog;
-      prdata[19:16] = prdata[19:16] | windows_waiting;
+    if (capture_read && word_addr == ADDR_STATUS) begin
+      read_data[0]     = read_data[0] | busy;
+      read_data[1]     = read_data[1] | experiment_open;
+      read_data[14:8]  = read_data[14:8] | backlog;
+      read_data[19:16] = read_data[19:16] | windows_waiting;
     end
-    if (reading && word_addr == ADDR_ERR_FLAGS) begin
-      prdata[FLAG_COUNT-1:0] = prdata[FLAG_COUNT-1:0] | err_flags;
+    if (capture_read && word_addr == ADDR_ERR_FLAGS) begin
+      read_data[FLAG_COUNT-1:0] = read_data[FLAG_COUNT-1:0] | err_flags;
     end
-    if (reading && word_addr == ADDR_ERR_ENABLE) begin
-      prdata[FLAG_COUNT-1:0] = prdata[FLAG_COUNT-1:0] | err_enable;
+    if (capture_read && word_addr == ADDR_ERR_ENABLE) begin
+      read_data[FLAG_COUNT-1:0] = read_data[FLAG_COUNT-1:0] | err_enable;
     end
-    if (reading && word_addr == ADDR_BACKLOG_HWM) begin
-      prdata[BACKLOG_W-1:0] = prdata[BACKLOG_W-1:0] | backlog_hwm;
+    if (capture_read && word_addr == ADDR_BACKLOG_HWM) begin
+      read_data[BACKLOG_W-1:0] = read_data[BACKLOG_W-1:0] | backlog_hwm;
     end
-    if (reading && word_addr == ADDR_LATENCY_HWM) begin
-      prdata[LATENCY_W-1:0] = prdata[LATENCY_W-1:0] | latency_hwm;
+    if (capture_read && word_addr == ADDR_LATENCY_HWM) begin
+      read_data[LATENCY_W-1:0] = read_data[LATENCY_W-1:0] | latency_hwm;
     end
-    if (reading && word_addr == ADDR_LATENCY_LAST) begin
-      prdata[LATENCY_W-1:0] = prdata[LATENCY_W-1:0] | latency_last;
+    if (capture_read && word_addr == ADDR_LATENCY_LAST) begin
+      read_data[LATENCY_W-1:0] = read_data[LATENCY_W-1:0] | latency_last;
     end
     for (int unsigned index = 0; index < COUNTERS; index++) begin
-      if (reading && word_addr == counter_word[index]) begin
-        prdata = prdata | counter[index];
+      if (capture_read && word_addr == counter_word[index]) begin
+        read_data = read_data | counter[index];
       end
     end
   end
 
-  // Interrupt, one cycle behind the registers and gated low through reset
+  // Response registers, zero outside the access phase
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata_q  <= '0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      prdata_q  <= read_data;
+      pready_q  <= setup_capture;
+      pslverr_q <= setup_capture && !mapped;
+    end
+  end
+
+  assign prdata  = prdata_q;
+  assign pready  = pready_q;
+  assign pslverr = pslverr_q;
+
+  // Interrupt, one cycle behind the registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_q <= 1'b0;
@@ -261,6 +283,6 @@ module ufd_regs
     end
   end
 
-  assign irq = irq_q && rst_n;
+  assign irq = irq_q;
 
 endmodule

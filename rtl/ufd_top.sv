@@ -50,6 +50,9 @@ module ufd_top
   ufd_toggle_if    toggle_bus ();
   ufd_handoff_if   handoff ();
 
+  // Reset, registered once
+  logic                reset_n_q;
+
   // Status and events for the register block
   cfg_t                cfg;
   logic                store_hold;
@@ -64,9 +67,16 @@ module ufd_top
   logic [15:0]         window_latency;
   logic                capacity_event;
 
+  // rst_n comes from a flop of the same clock domain. We register it once more so that every
+  // output that must be low in reset is gated by a flop of ours and no input reaches an output
+  // through logic alone. Reset therefore acts one cycle after rst_n.
+  always_ff @(posedge clk) begin
+    reset_n_q <= rst_n;
+  end
+
   ufd_ingest u_ingest (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (reset_n_q),
     .s_axis_tdata   (s_axis_tdata),
     .s_axis_tvalid  (s_axis_tvalid),
     .s_axis_tready  (s_axis_tready),
@@ -82,7 +92,7 @@ module ufd_top
 
   ufd_window_store u_window_store (
     .clk     (clk),
-    .rst_n   (rst_n),
+    .rst_n   (reset_n_q),
     .hold    (store_hold),
     .round_in(round_bus.sink),
     .layer_rd(layer_bus.server),
@@ -91,7 +101,7 @@ module ufd_top
 
   ufd_scheduler u_scheduler (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (reset_n_q),
     .cfg            (cfg),
     .round_mon      (round_bus.monitor),
     .store_ctl      (store_ctl.controller),
@@ -107,7 +117,7 @@ module ufd_top
 
   ufd_defect_extractor u_defect_extractor (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (reset_n_q),
     .ctrl      (ctrl.extractor),
     .layer_rd  (layer_bus.requester),
     .row_out   (row_bus.source),
@@ -117,7 +127,7 @@ module ufd_top
 
   ufd_growth u_growth (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (reset_n_q),
     .ctrl      (ctrl.growth),
     .row_in    (row_bus.sink),
     .find      (find_bus.requester),
@@ -127,7 +137,7 @@ module ufd_top
 
   ufd_fusion_queue u_fusion_queue (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (reset_n_q),
     .ctrl     (ctrl.queue),
     .match_in (match_push.sink),
     .scan_in  (scan_push.sink),
@@ -136,7 +146,7 @@ module ufd_top
 
   ufd_forest u_forest (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (reset_n_q),
     .ctrl     (ctrl.forest),
     .seed_in  (seed_bus.forest),
     .attach_in(attach_bus.forest),
@@ -147,7 +157,7 @@ module ufd_top
 
   ufd_peel u_peel (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (reset_n_q),
     .ctrl      (ctrl.peel),
     .seed_in   (seed_bus.peel),
     .attach_in (attach_bus.peel),
@@ -157,7 +167,7 @@ module ufd_top
 
   ufd_commit u_commit (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (reset_n_q),
     .ctrl     (ctrl.commit),
     .toggle_in(toggle_bus.sink),
     .handoff  (handoff.commit)
@@ -165,7 +175,7 @@ module ufd_top
 
   ufd_frame_out u_frame_out (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (reset_n_q),
     .handoff      (handoff.output_unit),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
@@ -176,7 +186,7 @@ module ufd_top
 
   ufd_regs u_regs (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (reset_n_q),
     .psel           (psel),
     .penable        (penable),
     .pwrite         (pwrite),

@@ -44,17 +44,21 @@ module ufd_regs_checker (
   a_setup_stable :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
 
-  // Completer side
+  // Completer side. The response comes from flops, so reset clears it one edge later, and a
+  // setup phase out of reset is answered in the access phase that follows.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !irq);
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && (prdata == '0) && !irq);
   a_zero_wait :
-  assert property (@(posedge clk) rst_n |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> pready);
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
   a_error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr && !pwrite |-> prdata == '0);
   a_idle_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && pready && !pwrite) |->
+                   prdata == '0);
 
   // Flags and interrupt
   a_set_wins :

@@ -604,7 +604,7 @@ endmodule
 
 bind ufd_top ufd_top_checker u_top_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (reset_n_q),
     .ctrl         (ctrl),
     .row_bus      (row_bus),
     .seed_bus     (seed_bus),
