@@ -42,12 +42,6 @@ export POST_PDN_TCL = $(UFD_ROOT)/syn/macro_power.tcl
 export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN ?= 0.20
 
-# Setup repair aims 0.20 ns past zero for the same reason. The APB read path runs from psel and
-# paddr straight to prdata, and the port latency range makes its hold check want about 0.8 ns
-# at the fast corner, so its hold cells cost about 3 ns at the slow one. Without the margin the
-# global-route repair left it at 0.000 ns and the placement that followed at -0.033 ns.
-export SETUP_SLACK_MARGIN ?= 0.20
-
 # Wire RC for the estimates before extraction, fitted to an extracted layout of this block. The
 # platform's values put about three times the resistance on Metal2 and Metal3, and the tree and
 # the hold repair then worked to a clock 0.5 ns later than the routed one.

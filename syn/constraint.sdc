@@ -17,13 +17,14 @@ set_clock_latency 1.0 [get_clocks clk]
 # clk_io that delay as source latency, which is kept when the flow propagates the clocks, so a
 # port launches or captures where a neighbouring flop would and not at the clock pin.
 # One constraint file serves both corners, so the latency is a bound and not one figure: -min is
-# the earliest sink of our own tree at the fast corner and -max the latest at the slow corner,
-# in an extracted layout of this block (0.454 ns and 1.180 ns; 1.20 ns leaves room for the
-# tree of a later layout). Every port check then takes the neighbour's flop at the end of the
-# range that is worse for it, at both corners: an input's hold check launches at 0.45 ns, an
-# output's hold check captures at 1.20 ns, and the setup checks the other way round.
+# below the earliest sink of our own tree at the fast corner and -max above the latest at the
+# slow corner, in extracted layouts of this block (earliest 0.399 ns, latest 1.180 ns). Each
+# bound keeps about 0.05 ns of room for the tree of the next layout. Every port check then
+# takes the neighbour's flop at the end of the range that is worse for it, at both corners: an
+# input's hold check launches at 0.35 ns, an output's hold check captures at 1.20 ns, and the
+# setup checks the other way round.
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source -min 0.45 [get_clocks clk_io]
+set_clock_latency -source -min 0.35 [get_clocks clk_io]
 set_clock_latency -source -max 1.20 [get_clocks clk_io]
 set_clock_uncertainty -setup 0.25 [get_clocks clk_io]
 set_clock_uncertainty -hold 0.10 [get_clocks clk_io]
@@ -46,3 +47,9 @@ set_output_delay -min 0.1 -clock clk_io [all_outputs]
 # Port drive and load
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
+
+# Transition limit for the repair. The standard-cell libraries set max_transition at the last
+# point of their delay tables (2.507 ns), so without this the repair accepts a 1.6 ns net. We cap
+# every pin at 1.0 ns, the default of the SRAM libraries, which keeps cell delays out of the
+# widest step of the tables (1.263 ns to 2.507 ns) and leaves slow edges less open to crosstalk.
+set_max_transition 1.0 [current_design]
