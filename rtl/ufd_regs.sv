@@ -270,11 +270,12 @@ module ufd_regs
     end
   end
 
-  assign prdata  = prdata_q;
-  assign pready  = pready_q;
-  assign pslverr = pslverr_q;
+  // The response flops clear one edge into reset, so reset also gates them, as it does irq
+  assign prdata  = rst_n ? prdata_q : '0;
+  assign pready  = pready_q && rst_n;
+  assign pslverr = pslverr_q && rst_n;
 
-  // Interrupt, one cycle behind the registers
+  // Interrupt, one cycle behind the registers and gated low through reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_q <= 1'b0;
@@ -283,6 +284,6 @@ module ufd_regs
     end
   end
 
-  assign irq = irq_q;
+  assign irq = irq_q && rst_n;
 
 endmodule

@@ -44,10 +44,9 @@ module ufd_regs_checker (
   a_setup_stable :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request));
 
-  // Completer side. The response comes from flops, so reset clears it one edge later, and a
-  // setup phase out of reset is answered in the access phase that follows.
+  // Completer side. A setup phase out of reset is answered in the access phase that follows.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && (prdata == '0) && !irq);
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && (prdata == '0) && !irq);
   a_zero_wait :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> pready);
   a_ready_in_access :
