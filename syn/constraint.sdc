@@ -18,11 +18,11 @@ set_clock_latency 1.0 [get_clocks clk]
 # port launches or captures where a neighbouring flop would and not at the clock pin.
 # One constraint file serves both corners, so the latency is a bound and not one figure: -min is
 # below the earliest sink of our own tree at the fast corner and -max above the latest at the
-# slow corner, in extracted layouts of this block (earliest 0.399 ns, latest 1.180 ns). Each
-# bound keeps about 0.05 ns of room for the tree of the next layout. Every port check then
-# takes the neighbour's flop at the end of the range that is worse for it, at both corners: an
-# input's hold check launches at 0.35 ns, an output's hold check captures at 1.20 ns, and the
-# setup checks the other way round.
+# slow corner, in extracted layouts of this block (earliest 0.399 ns, latest 1.180 ns), which
+# leaves 0.05 ns and 0.02 ns of room for the tree of the next layout. Every port path runs
+# between clk_io and one of our own flops, and its check takes the neighbour's flop at the end
+# of the range that is worse for it, at both corners: an input's hold check launches at 0.35 ns,
+# an output's hold check captures at 1.20 ns, and the setup checks the other way round.
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source -min 0.35 [get_clocks clk_io]
 set_clock_latency -source -max 1.20 [get_clocks clk_io]

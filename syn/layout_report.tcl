@@ -23,6 +23,38 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Max transition per corner. The first report gives the pin with the least slack, the second
+# every violating pin. The lines are left out when the report cannot be read, so that
+# pnr_report.py fails on them.
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_check_types -max_slew -scenes $corner -digits 3 -no_line_splits
+  set worst [sta::redirect_string_end]
+  sta::redirect_string_begin
+  report_check_types -max_slew -scenes $corner -violators -digits 3 -no_line_splits
+  set violators [sta::redirect_string_end]
+  set pin_line {^(\S+)\s+([-0-9.]+)\s+([-0-9.]+)\s+([-0-9.]+) \((VIOLATED|MET)\)$}
+  if {[regexp -line $pin_line $worst -> pin limit slew slack]} {
+    puts $stream "slew $corner $slew $limit $slack $pin"
+  } else {
+    puts "layout_report: unread max slew report at the $corner corner: $worst"
+  }
+  set listed 0
+  set unread 0
+  foreach line [split $violators "\n"] {
+    if {[regexp $pin_line [string trim $line] -> pin limit slew slack state] && $state == "VIOLATED"} {
+      incr listed
+    } elseif {[string match "*VIOLATED*" $line]} {
+      incr unread
+    }
+  }
+  if {$unread == 0} {
+    puts $stream "slew_violations $corner $listed"
+  } else {
+    puts "layout_report: $unread unread max slew violators at the $corner corner"
+  }
+}
+
 # Kind of a layout cell, from the names that the flow's steps give the cells they add. Clock-tree
 # synthesis names its buffers clkbuf_* and delaybuf_* (the latter balance the macro and register
 # trees) and its dummy loads clkload<n>, hold repair names its delay cells hold<n> and antenna

@@ -107,6 +107,11 @@ def read_layout_report(path, problems):
                       and words[1] in CORNERS and words[3] in ENDPOINT_GROUPS):
                     check = words[0].split("_")[0]
                     violations.append((check, words[1], float(words[2]), words[3], words[4]))
+                elif words[0] == "slew" and len(words) == 6 and words[1] in CORNERS:
+                    figures[("slew", words[1])] = (float(words[2]), float(words[3]), float(words[4]),
+                                                   words[5])
+                elif words[0] == "slew_violations" and len(words) == 3 and words[1] in CORNERS:
+                    figures[("slew_violations", words[1])] = int(words[2])
                 elif words[0] == "port_without_delay" and len(words) == 4:
                     ports.append(tuple(words[1:]))
                 elif len(words) == 2:
@@ -199,7 +204,9 @@ def main():
             print(f"  {kind:<20}{count:>10.0f}")
         if sum(kinds.values()) != cells:
             problems.append("the cell kinds do not add up to the standard cell count")
-    if None not in (cell_area, macro_area, core_area):
+    if core_area is not None and core_area <= (macro_area or 0):
+        problems.append(f"core area of {core_area:.0f} um2 leaves no room around the macros")
+    elif None not in (cell_area, macro_area, core_area):
         print(f"cell area             {cell_area:>10.0f} um2")
         print(f"macro area            {macro_area:>10.0f} um2")
         print(f"core area             {core_area:>10.0f} um2")
@@ -222,6 +229,23 @@ def main():
     limit = need("violation_limit", "violation list limit")
     if negative and limit is not None:
         show_violations(violating, limit)
+
+    # Max transition, from the libraries and the SDC
+    for corner in CORNERS:
+        worst = need(("slew", corner), f"worst slew at the {corner} corner")
+        count = need(("slew_violations", corner), f"max transition violation count at the {corner} corner")
+        if worst is not None:
+            slew, slew_limit, slack, pin = worst
+            label = f"slew slack ({corner})"
+            print(f"{label:<22}{slack:>10.3f} ns   slew {slew:.3f} ns, limit {slew_limit:.3f} ns at {pin}")
+        if count is not None:
+            label = f"slew violations ({corner})"
+            print(f"{label:<22}{count:>10d}")
+            if count:
+                problems.append(f"{count} max transition violations at the {corner} corner")
+        if worst is not None and count is not None and (worst[2] < 0) != (count > 0):
+            problems.append(f"the worst slew slack at the {corner} corner does not match the "
+                            f"{count} violations listed")
 
     # Clock insertion against the latency bounds of clk_io
     bounds = clock_io_latency(options.sdc) if os.path.exists(options.sdc) else {}

@@ -12,6 +12,9 @@ MACRO_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+RM_IHPSG13_1P_(\d+)x(\d+)_\S+\s*$", 
 FLOP_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+sg13g2_(?:dfrbp|dfrbpq|sdfbbp|dlhq|dllrq)\S*\s*$", re.MULTILINE)
 SECTION = re.compile(r"^=== (.+?) ===\s*$", re.MULTILINE)
 TYPE_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$")
+PATH_KINDS = ("flop to flop", "input to register", "register to output")
+PORT_PATH = re.compile(r"^port path from (\S+) to (\S+) slack (-?\d+\.\d+)$")
+PORT_PATHS_SHOWN = 10
 
 
 def sections(stat):
@@ -68,6 +71,27 @@ def unit_table(stat):
     return rows
 
 
+def port_paths(timing):
+    """Input-to-output paths listed by timing.tcl, checked against the counts it states."""
+    listed = []
+    for line in timing.splitlines():
+        if line.startswith("port path "):
+            match = PORT_PATH.match(line)
+            if not match:
+                sys.exit(f"unparsed port path line in the timing report: {line}")
+            listed.append((match.group(1), match.group(2), float(match.group(3))))
+    counts = re.findall(r"^port paths from inputs to outputs (\d+)$", timing, re.MULTILINE)
+    reached = re.findall(r"^outputs reached from inputs (\d+)$", timing, re.MULTILINE)
+    if len(counts) != 1 or len(reached) != 1:
+        sys.exit("timing report has no single count of paths from inputs to outputs")
+    if int(counts[0]) != len(listed):
+        sys.exit(f"timing report lists {len(listed)} paths from inputs to outputs "
+                 f"but counts {counts[0]}")
+    if len({output for _, output, _ in listed}) != int(reached[0]):
+        sys.exit(f"timing report lists paths to other outputs than the {reached[0]} it found reached")
+    return listed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stat", required=True)
@@ -106,6 +130,13 @@ def main():
         sys.exit("timing report has no port delay or unconstrained endpoint counts")
     if int(checked.group(1)) == 0 or int(checked.group(2)) == 0:
         sys.exit("timing report checked no input or no output ports")
+    slack_by_kind = {}
+    for kind in PATH_KINDS:
+        found = re.search(rf"^setup slack {kind} (-?\d+\.\d+)$", timing, re.MULTILINE)
+        if not found:
+            sys.exit(f"timing report has no {kind} setup slack")
+        slack_by_kind[kind] = float(found.group(1))
+    through_logic = port_paths(timing)
     missing_ports = int(missing.group(1))
     unconstrained_endpoints = int(unconstrained.group(1))
 
@@ -119,13 +150,20 @@ def main():
     print(f"SRAM bits             {sram_bits:>8}   limit {SRAM_BIT_LIMIT}")
     print(f"setup slack (slow)    {float(setup.group(1)):>8.3f} ns at 64 MHz, ideal clock, no wires")
     print(f"hold slack (slow)     {float(hold.group(1)):>8.3f} ns before clock-tree synthesis")
+    for kind, slack in slack_by_kind.items():
+        print(f"  {kind:<20}{slack:>8.3f} ns")
     print(f"ports checked         {checked.group(1):>8} inputs, {checked.group(2)} outputs")
+    print(f"input-to-output paths {len(through_logic):>8}   limit 0")
+    for start, end, slack in through_logic[:PORT_PATHS_SHOWN]:
+        print(f"  {start} to {end}, setup slack {slack:.3f} ns")
     print(f"ports lacking min/max {missing_ports:>8}   limit 0")
     print(f"unconstrained ends    {unconstrained_endpoints:>8}   limit 0")
     if source == "design hierarchy":
         print("synthesis limits not judged on a hierarchical run")
-        sys.exit(0)
-    failed = (cells >= CELL_LIMIT or sram_bits >= SRAM_BIT_LIMIT or float(setup.group(1)) < 0
+        if through_logic:
+            print("input-to-output paths MISSED")
+        sys.exit(1 if through_logic else 0)
+    failed = (through_logic or cells >= CELL_LIMIT or sram_bits >= SRAM_BIT_LIMIT or float(setup.group(1)) < 0
               or missing_ports != 0 or unconstrained_endpoints != 0)
     print("synthesis limits " + ("MISSED" if failed else "met"))
     sys.exit(1 if failed else 0)

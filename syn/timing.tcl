@@ -17,6 +17,40 @@ report_checks -path_delay min -group_path_count 3 -digits 3
 report_checks -path_delay min_max -from $data_inputs -to [all_registers] -digits 3
 report_checks -path_delay min_max -from [all_registers] -to [all_outputs] -digits 3
 
+# Worst setup slack by kind of path
+set flops {}
+foreach register [all_registers -cells] {
+  if {![string match RM_IHPSG13_* [get_property $register ref_name]]} {
+    lappend flops $register
+  }
+}
+foreach {kind from to} [list "flop to flop" $flops $flops "input to register" $data_inputs [all_registers] \
+                          "register to output" [all_registers] [all_outputs]] {
+  set path_end [find_timing_paths -from $from -to $to -path_delay max]
+  if {$path_end ne {}} {
+    puts [format "setup slack %s %.3f" $kind [expr {[$path_end slack] * 1e9}]]
+  }
+}
+
+# Paths from an input to an output through logic alone. Once an output is known to be reached,
+# every input is tried against it, so that each pair of ports is counted once.
+set port_paths 0
+set reached [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max \
+  -group_path_count 1000000 -endpoint_path_count 1]
+foreach path_end $reached {
+  set output [$path_end pin]
+  foreach input $data_inputs {
+    set path_end [find_timing_paths -from $input -to $output -path_delay max]
+    if {$path_end ne {}} {
+      puts [format "port path from %s to %s slack %.3f" [get_full_name $input] [get_full_name $output] \
+        [expr {[$path_end slack] * 1e9}]]
+      incr port_paths
+    }
+  }
+}
+puts "outputs reached from inputs [llength $reached]"
+puts "port paths from inputs to outputs $port_paths"
+
 report_worst_slack -max -digits 3
 report_worst_slack -min -digits 3
 report_tns -digits 3
