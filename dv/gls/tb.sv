@@ -4,7 +4,11 @@
 module tb;
 
   localparam real CLOCK_PERIOD = 15.625;
+  // Cycle k follows rising edge k. The block registers rst_n, so rst_n sampled low at edges 1 to
+  // RESET_CYCLES resets its units at edges 2 to LAST_RESET_EDGE, and the ports open in cycle
+  // LAST_RESET_EDGE.
   localparam integer RESET_CYCLES = 8;
+  localparam integer LAST_RESET_EDGE = RESET_CYCLES + 1;
   localparam integer MAX_BEATS = 65536;
   localparam integer DRAIN_CYCLES = 200;
 
@@ -80,8 +84,6 @@ module tb;
   integer        input_index;
   integer        output_index;
   integer        errors;
-  reg            in_reset;
-  reg            check_controls;
   reg            input_fire;
   reg     [31:0] read_data;
   integer        wrong_flops;
@@ -123,16 +125,16 @@ module tb;
     end
   endtask
 
-  // Control outputs, every cycle from the last reset cycle on. Inputs change 1 ns after the
+  // Control outputs, every cycle from the first reset edge on. Inputs change 1 ns after the
   // rising edge and outputs are sampled at the falling edge, so the zero-delay netlist never
   // races the bench.
   always @(negedge clk) begin
-    if (check_controls) begin
+    if (cycle >= 1) begin
       if ((^{s_axis_tready, m_axis_tvalid, pready, pslverr, irq}) === 1'bx) begin
         $display("ERROR at cycle %0d: control output unknown: tready %b tvalid %b pready %b pslverr %b irq %b",
                  cycle, s_axis_tready, m_axis_tvalid, pready, pslverr, irq);
         count_error();
-      end else if (in_reset && (s_axis_tready || m_axis_tvalid || pready || irq)) begin
+      end else if (cycle < LAST_RESET_EDGE && (s_axis_tready || m_axis_tvalid || pready || pslverr || irq)) begin
         fail("control output high during reset");
       end else if (irq) begin
         fail("irq high with every interrupt disabled");
@@ -140,10 +142,24 @@ module tb;
     end
   end
 
+  // APB response outside the access phase, and PRDATA in a write
+  always @(negedge clk) begin
+    if (cycle >= 1) begin
+      if (!(psel && penable) && (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0)) begin
+        $display("ERROR at cycle %0d: APB response outside an access phase: pready %b pslverr %b prdata %h",
+                 cycle, pready, pslverr, prdata);
+        count_error();
+      end else if (psel && penable && pwrite && prdata !== 32'd0) begin
+        $display("ERROR at cycle %0d: prdata %h in the access phase of a write", cycle, prdata);
+        count_error();
+      end
+    end
+  end
+
   // Output stream against the expected beats
   always @(negedge clk) begin
     input_fire <= s_axis_tvalid && s_axis_tready;
-    if (!in_reset && m_axis_tvalid && m_axis_tready) begin
+    if (cycle >= LAST_RESET_EDGE && m_axis_tvalid && m_axis_tready) begin
       if (output_index >= expected_count) begin
         $display("ERROR at cycle %0d: unexpected output beat %h tuser %b tlast %b", cycle,
                  m_axis_tdata, m_axis_tuser, m_axis_tlast);
@@ -159,22 +175,28 @@ module tb;
     end
   end
 
+  // Reset
+  always @(posedge clk) begin
+    #1;
+    rst_n = cycle >= RESET_CYCLES;
+  end
+
   // Input stream, and TREADY low one cycle in four
   always @(posedge clk) begin
     #1;
     if (input_fire) input_index = input_index + 1;
-    if (!in_reset && input_index < input_count) begin
+    if (cycle >= LAST_RESET_EDGE && input_index < input_count) begin
       s_axis_tvalid = 1'b1;
       {s_axis_tuser, s_axis_tlast, s_axis_tdata} = input_beats[input_index];
     end else begin
       s_axis_tvalid = 1'b0;
     end
-    m_axis_tready = !in_reset && (cycle % 4 != 3);
+    m_axis_tready = cycle >= LAST_RESET_EDGE && (cycle % 4 != 3);
   end
 
-  // APB: setup phase, access phase, then wait for PREADY
+  // APB: setup phase, access phase, then the expected number of wait states
   task automatic apb_access(input is_write, input [7:0] address, input [31:0] data,
-                            output [31:0] result);
+                            input integer wait_states, output [31:0] result);
     integer waited;
     begin
       @(posedge clk);
@@ -194,7 +216,13 @@ module tb;
         @(negedge clk);
         waited = waited + 1;
       end
-      if (pready !== 1'b1) fail("PREADY never rose");
+      if (pready !== 1'b1) begin
+        fail("PREADY never rose");
+      end else if (waited != wait_states) begin
+        $display("ERROR at cycle %0d: access to %h took %0d wait states, expected %0d", cycle, address,
+                 waited, wait_states);
+        count_error();
+      end
       if (pslverr !== 1'b0) fail("PSLVERR on an access inside the register map");
       result = prdata;
       @(posedge clk);
@@ -205,9 +233,10 @@ module tb;
     end
   endtask
 
-  task automatic expect_register(input [7:0] address, input [31:0] mask, input [31:0] expected);
+  task automatic expect_register(input [7:0] address, input [31:0] mask, input [31:0] expected,
+                                 input integer wait_states);
     begin
-      apb_access(1'b0, address, 32'd0, read_data);
+      apb_access(1'b0, address, 32'd0, wait_states, read_data);
       if ((read_data & mask) !== expected) begin
         $display("ERROR at cycle %0d: register %h reads %h, expected %h under mask %h", cycle,
                  address, read_data, expected, mask);
@@ -218,7 +247,24 @@ module tb;
 
   // Flops whose next state under reset is a constant, listed from the netlist at build time. A
   // flop that is still unknown here shows X-pessimism in the reset logic that synthesis built.
+  // We check them after the last edge with rst_n low and again after the last reset edge, where
+  // the reset register has already taken rst_n high.
 `include "reset_flops.vh"
+
+  always @(posedge clk) begin
+    #1;
+    if (cycle == RESET_CYCLES || cycle == LAST_RESET_EDGE) begin
+      check_reset_flops(cycle == LAST_RESET_EDGE, wrong_flops);
+      if (wrong_flops == 0) begin
+        $display("after edge %0d, %0d flops that reset sets hold their reset values and %0d that register rst_n hold its value",
+                 cycle, RESET_FLOPS, RESET_REGISTERS);
+      end else begin
+        $display("ERROR at cycle %0d: %0d of %0d flops that reset sets or that register rst_n are wrong",
+                 cycle, wrong_flops, RESET_FLOPS + RESET_REGISTERS);
+        count_error();
+      end
+    end
+  end
 
   // The clock tree of a placed netlist reaches the flops through different numbers of
   // zero-delay buffers, so a flop clocked early could pass its new state to one clocked late in
@@ -260,8 +306,6 @@ module tb;
     input_index = 0;
     output_index = 0;
     input_fire = 1'b0;
-    check_controls = 1'b0;
-    in_reset = 1'b1;
     rst_n = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = 32'd0;
@@ -286,27 +330,13 @@ module tb;
              expected_count);
     $display("%0d flops with a clock-to-output delay", DELAYED_FLOPS);
 
-    // Reset
+    // Registers before the experiment. The first setup phase falls in the first cycle with rst_n
+    // high, while the block is still in reset, so it takes one wait state.
     repeat (RESET_CYCLES - 1) @(posedge clk);
-    check_controls = 1'b1;
-    @(posedge clk);
-    #1;
-    check_reset_flops(wrong_flops);
-    if (wrong_flops == 0) begin
-      $display("%0d flops that reset sets hold their reset values", RESET_FLOPS);
-    end else begin
-      $display("ERROR at cycle %0d: %0d of %0d flops that reset sets do not hold their reset values",
-               cycle, wrong_flops, RESET_FLOPS);
-      count_error();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-
-    // Registers before the experiment
-    expect_register(REG_ID, 32'hFFFF_FFFF, ID_VALUE);
-    expect_register(REG_CTRL, 32'hFFFF_FFFF, CTRL_RESET);
-    apb_access(1'b1, REG_CTRL, CTRL_RESET, read_data);
-    expect_register(REG_CTRL, 32'hFFFF_FFFF, CTRL_RESET);
+    expect_register(REG_ID, 32'hFFFF_FFFF, ID_VALUE, 1);
+    expect_register(REG_CTRL, 32'hFFFF_FFFF, CTRL_RESET, 0);
+    apb_access(1'b1, REG_CTRL, CTRL_RESET, 0, read_data);
+    expect_register(REG_CTRL, 32'hFFFF_FFFF, CTRL_RESET, 0);
 
     // Experiment
     while (output_index < expected_count && cycle < timeout_cycles) @(posedge clk);
@@ -315,10 +345,10 @@ module tb;
     repeat (DRAIN_CYCLES) @(posedge clk);
 
     // Registers after it
-    expect_register(REG_STATUS, 32'h000F_0003, 32'd0);
-    expect_register(REG_ERR_FLAGS, 32'h0000_000F, 32'd0);
-    expect_register(REG_ROUNDS, 32'hFFFF_FFFF, rounds);
-    expect_register(REG_WINDOWS, 32'hFFFF_FFFF, rounds >= 23 ? (rounds - 23) / 11 + 2 : 1);
+    expect_register(REG_STATUS, 32'h000F_0003, 32'd0, 0);
+    expect_register(REG_ERR_FLAGS, 32'h0000_000F, 32'd0, 0);
+    expect_register(REG_ROUNDS, 32'hFFFF_FFFF, rounds, 0);
+    expect_register(REG_WINDOWS, 32'hFFFF_FFFF, rounds >= 23 ? (rounds - 23) / 11 + 2 : 1, 0);
     finish_test();
   end
 
