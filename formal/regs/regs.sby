@@ -1,4 +1,4 @@
-# Unbounded by k-induction, with every status input and event free
+# Unbounded by k-induction, with every status input and event free and an APB requester
 [options]
 mode prove
 depth 3

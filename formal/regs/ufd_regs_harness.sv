@@ -1,4 +1,4 @@
-// Register block: W1C error flags, PREADY through reset and PSLVERR decode
+// Register block: APB response timing, W1C error flags, read of the flags and PSLVERR decode
 module ufd_regs_harness
   import ufd_pkg::*;
 (
@@ -80,60 +80,88 @@ module ufd_regs_harness
 
   assign checking = started && rst_n;
 
-  // Reference flags and enables
-  logic       access;
+  // Requester: PENABLE only with PSEL, and a setup phase, or an access phase without PREADY,
+  // is followed by an access phase with the same request
+  logic        hold;
+  logic [44:0] request;
+  logic [44:0] request_before;
+
+  assign request = {paddr, pwrite, pwdata, pstrb};
+
+  always_ff @(posedge clk) begin
+    hold           <= psel && !(penable && pready);
+    request_before <= request;
+  end
+
+  always_comb begin
+    assume (!penable || psel);
+    if (started && hold) begin
+      assume (psel && penable && (request == request_before));
+    end
+  end
+
+  // Reference response. It is taken in the setup cycle out of reset, or in the first access
+  // cycle when the setup phase fell in reset, and shown in the cycle after.
   logic       unmapped;
+  logic       capture;
+  logic       response_due;
+  logic       done;
+  logic [3:0] flags_taken;
+
+  assign unmapped = paddr[7:2] > LAST_WORD;
+  assign capture  = rst_n && psel && (!penable || !response_due);
+  assign done     = rst_n && psel && penable && response_due;
+
+  // Reference flags and enables, written at the end of the access phase
   logic       flag_write;
   logic [3:0] events;
   logic [3:0] flags;
   logic [3:0] enables;
 
-  assign access = psel && penable && rst_n;
-  assign unmapped = paddr[7:2] > LAST_WORD;
-  assign flag_write = access && pwrite && (paddr[7:2] == ERR_FLAGS_WORD) && pstrb[0];
+  assign flag_write = done && pwrite && (paddr[7:2] == ERR_FLAGS_WORD) && pstrb[0];
   assign events = {capacity_event, sequence_event, framing_event, overflow_event};
 
   always_ff @(posedge clk) begin
+    response_due <= capture;
+    if (capture) flags_taken <= flags;
     if (!rst_n) begin
       flags   <= '0;
       enables <= '0;
     end else begin
       flags <= events | (flag_write ? flags & ~pwdata[3:0] : flags);
-      if (access && pwrite && (paddr[7:2] == ERR_ENABLE_WORD) && pstrb[0]) begin
+      if (done && pwrite && (paddr[7:2] == ERR_ENABLE_WORD) && pstrb[0]) begin
         enables <= pwdata[3:0];
       end
     end
   end
 
-  // An unmapped access leaves the configuration alone, and irq follows one cycle behind
+  // An unmapped write leaves the configuration alone, and irq follows one cycle behind
   logic unmapped_write;
   cfg_t cfg_before;
   logic irq_expected;
 
   always_ff @(posedge clk) begin
     irq_expected   <= rst_n && |(flags & enables);
-    unmapped_write <= checking && access && pwrite && unmapped;
+    unmapped_write <= checking && done && pwrite && unmapped;
     cfg_before     <= cfg;
   end
 
-  // Properties
+  // Properties. The response and irq are low in every reset cycle.
   always_comb begin
-    if (started && !rst_n) begin
-      assert (!pready);
-      assert (!irq);
-    end
-    if (checking) begin
-      assert (pready);
-      assert (pslverr == (access && unmapped));
-      assert (u_regs.err_flags == flags);
-      assert (u_regs.err_enable == enables);
-      assert (irq == irq_expected);
-      if (access && !pwrite && (paddr[7:2] == ERR_FLAGS_WORD)) begin
-        assert (prdata == 32'(flags));
+    if (started) begin
+      assert (pready == (rst_n && response_due));
+      assert (pslverr == (rst_n && response_due && unmapped));
+      assert (irq == (rst_n && irq_expected));
+      if (rst_n && response_due && !pwrite && (paddr[7:2] == ERR_FLAGS_WORD)) begin
+        assert (prdata == 32'(flags_taken));
       end
-      if (access && !pwrite && unmapped) begin
+      if (!(rst_n && response_due && !pwrite && !unmapped)) begin
         assert (prdata == '0);
       end
+    end
+    if (checking) begin
+      assert (u_regs.err_flags == flags);
+      assert (u_regs.err_enable == enables);
       if (unmapped_write) begin
         assert (cfg == cfg_before);
       end

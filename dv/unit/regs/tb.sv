@@ -9,6 +9,7 @@ module tb;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned EVENTS = 6;
   localparam int unsigned MAPPED_WORDS = 14;
+  localparam int unsigned MAX_WAITS = 8;
 
   // Event bits in counter order (ROUNDS, WINDOWS, OVERFLOWS, FRAMING_ERRS, ...)
   localparam int unsigned EV_ROUND = 0;
@@ -122,6 +123,12 @@ module tb;
   logic [31:0] m_count        [EVENTS];
   logic        m_irq;
 
+  // Response due in the next cycle
+  logic        m_valid;
+  logic        m_ready;
+  logic        m_error;
+  logic [31:0] m_rdata;
+
   function automatic logic [31:0] lane_mask(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
@@ -130,13 +137,20 @@ module tb;
     return 32'(addr[7:2]) < MAPPED_WORDS;
   endfunction
 
+  function automatic logic [31:0] status_word(input logic busy_now, input logic open_now,
+                                              input logic [6:0] backlog_now,
+                                              input logic [3:0] waiting_now);
+    return {12'd0, waiting_now, 1'b0, backlog_now, 6'd0, open_now, busy_now};
+  endfunction
+
+  // LATENCY_LAST follows the latency input, which moves only with a window event
   function automatic logic [31:0] model_read(input logic [7:0] addr);
     case ({
       addr[7:2], 2'b00
     })
       OFF_ID: return ID_VALUE;
       OFF_CTRL: return m_ctrl;
-      OFF_STATUS: return {12'd0, windows_waiting, 1'b0, backlog, 6'd0, experiment_open, busy};
+      OFF_STATUS: return status_word(busy, experiment_open, backlog, windows_waiting);
       OFF_ERR_FLAGS: return m_flags;
       OFF_ERR_ENABLE: return m_enable;
       OFF_BACKLOG_HWM: return m_backlog_hwm;
@@ -161,14 +175,38 @@ module tb;
   // Compare, then advance the model by one cycle
   always @(posedge clk) begin
     logic        access;
+    logic        done;
+    logic        capture;
     logic        write;
     logic [31:0] mask;
     logic [ 3:0] flag_events;
     logic [15:0] latency_now;
 
+    access = psel && penable;
+    done   = access && m_ready;
+
+    // Flops start random, so checks begin after the first reset edge. The response and irq are
+    // low in every reset cycle.
+    if (m_valid) begin
+      if (pready !== (rst_n && m_ready)) begin
+        fail($sformatf("PREADY %b, expected %b", pready, rst_n && m_ready));
+      end
+      if (pslverr !== (rst_n && m_error)) begin
+        fail($sformatf("PSLVERR %b at address %h, expected %b", pslverr, paddr,
+                       rst_n && m_error));
+      end
+      if (prdata !== (rst_n ? m_rdata : 32'd0)) begin
+        fail($sformatf("PRDATA %h at address %h, expected %h", prdata, paddr,
+                       rst_n ? m_rdata : 32'd0));
+      end
+      if (irq !== (rst_n && m_irq)) fail($sformatf("irq %b, expected %b", irq, rst_n && m_irq));
+      if (cfg_word(cfg) !== m_ctrl) begin
+        fail($sformatf("cfg %h, expected %h", cfg_word(cfg), m_ctrl));
+      end
+      if (done && !pwrite) reads_checked++;
+    end
+
     if (!rst_n) begin
-      if (pready !== 1'b0) fail("PREADY high in reset");
-      if (irq !== 1'b0) fail("irq high in reset");
       m_ctrl         = CTRL_RESET;
       m_flags        = '0;
       m_enable       = '0;
@@ -176,28 +214,21 @@ module tb;
       m_latency_hwm  = '0;
       m_latency_last = '0;
       for (int i = 0; i < EVENTS; i++) m_count[i] = '0;
-      m_irq = 1'b0;
+      m_irq   = 1'b0;
+      m_valid = 1'b1;
+      m_ready = 1'b0;
+      m_error = 1'b0;
+      m_rdata = '0;
     end else begin
-      access = psel && penable;
-      write  = access && pwrite;
-
-      if (pready !== 1'b1) fail("PREADY low out of reset");
-      if (irq !== m_irq) fail($sformatf("irq %b, expected %b", irq, m_irq));
-      if (cfg_word(cfg) !== m_ctrl) begin
-        fail($sformatf("cfg %h, expected %h", cfg_word(cfg), m_ctrl));
-      end
-      if (access && pslverr !== !is_mapped(paddr)) begin
-        fail($sformatf("PSLVERR %b at address %h", pslverr, paddr));
-      end
-      if (!access && pslverr !== 1'b0) fail("PSLVERR outside an access phase");
-      if (access && !pwrite) begin
-        reads_checked++;
-        if (prdata !== model_read(paddr)) begin
-          fail($sformatf("read %h: %h, expected %h", paddr, prdata, model_read(paddr)));
-        end
-      end
+      // The response is taken from the registers as they are in the setup cycle, or in the
+      // first access cycle when the setup phase fell in reset
+      capture = psel && (!penable || !m_ready);
+      m_ready = capture;
+      m_error = capture && !is_mapped(paddr);
+      m_rdata = (capture && !pwrite) ? model_read(paddr) : 32'd0;
 
       // Registers update from the values of this cycle
+      write = done && pwrite;
       m_irq = |(m_flags & m_enable);
       mask = lane_mask(pstrb);
       flag_events = {
@@ -261,9 +292,17 @@ module tb;
     end
   endtask
 
+  // The bus goes idle after a completed transfer unless a new setup phase follows
+  logic completed;
+
   task automatic next_cycle();
     @(negedge clk);
     drive_background();
+    if (completed) begin
+      psel      = 1'b0;
+      penable   = 1'b0;
+      completed = 1'b0;
+    end
   endtask
 
   task automatic apb_idle(input int unsigned cycles);
@@ -278,11 +317,69 @@ module tb;
     end
   endtask
 
-  // One transfer, with access_events raised in the access cycle on top of the background
-  task automatic apb(input logic write, input logic [7:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, input logic [EVENTS-1:0] access_events,
-                     output logic [31:0] rdata, output logic error);
-    next_cycle();
+  // Input change for one cycle of a transfer. Pulse bits are raised on top of the background
+  // for that cycle only, and the levels, when given, stay until changed again.
+  typedef struct packed {
+    logic [EVENTS-1:0] pulse;
+    logic [15:0]       latency;
+    logic              levels;
+    logic              busy;
+    logic              open;
+    logic [6:0]        backlog;
+    logic [3:0]        waiting;
+  } change_t;
+
+  function automatic change_t pulse_of(input logic [EVENTS-1:0] pulse);
+    change_t change;
+    change         = '0;
+    change.pulse   = pulse;
+    change.latency = window_latency;
+    return change;
+  endfunction
+
+  function automatic change_t window_of(input logic [15:0] latency);
+    change_t change;
+    change         = pulse_of(EVENTS'(1 << EV_WINDOW));
+    change.latency = latency;
+    return change;
+  endfunction
+
+  function automatic change_t status_of(input logic busy_next, input logic open_next,
+                                        input logic [6:0] backlog_next,
+                                        input logic [3:0] waiting_next);
+    change_t change;
+    change         = pulse_of('0);
+    change.levels  = 1'b1;
+    change.busy    = busy_next;
+    change.open    = open_next;
+    change.backlog = backlog_next;
+    change.waiting = waiting_next;
+    return change;
+  endfunction
+
+  function automatic change_t backlog_of(input logic [6:0] backlog_next);
+    return status_of(busy, experiment_open, backlog_next, windows_waiting);
+  endfunction
+
+  function automatic logic [EVENTS-1:0] flag_pulse(input int flag);
+    return EVENTS'(1 << ((flag == 0) ? EV_OVERFLOW : EV_FRAMING + flag - 1));
+  endfunction
+
+  task automatic apply(input change_t change);
+    events = events | change.pulse;
+    if (change.pulse[EV_WINDOW]) window_latency = change.latency;
+    if (change.levels) begin
+      busy            = change.busy;
+      experiment_open = change.open;
+      backlog         = change.backlog;
+      windows_waiting = change.waiting;
+    end
+  endtask
+
+  // Transfer phases. PREADY comes from a flop, so it is stable when sampled after the
+  // falling edge of an access cycle.
+  task automatic setup_phase(input logic write, input logic [7:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -290,31 +387,96 @@ module tb;
     pwdata  = data;
     pstrb   = strb;
     pprot   = 3'($urandom);
+  endtask
+
+  task automatic access_start();
     next_cycle();
     penable = 1'b1;
-    events  = events | access_events;
-    @(posedge clk);
-    rdata = prdata;
-    error = pslverr;
+  endtask
+
+  task automatic access_end(output logic [31:0] rdata, output logic error,
+                            output int unsigned waits);
+    waits = 0;
+    while (pready !== 1'b1 && waits < MAX_WAITS) begin
+      if (pslverr !== 1'b0 || prdata !== 32'd0) begin
+        fail($sformatf("wait state with PSLVERR %b PRDATA %h", pslverr, prdata));
+      end
+      next_cycle();
+      waits++;
+    end
+    if (pready !== 1'b1) fail($sformatf("no PREADY after %0d wait states", waits));
+    rdata     = prdata;
+    error     = pslverr;
+    completed = 1'b1;
+  endtask
+
+  // One transfer with its setup phase in the current cycle
+  task automatic transfer_changing(input logic write, input logic [7:0] addr,
+                                   input logic [31:0] data, input logic [3:0] strb,
+                                   input change_t setup_change, input change_t access_change,
+                                   output logic [31:0] rdata, output logic error,
+                                   output int unsigned waits);
+    setup_phase(write, addr, data, strb);
+    apply(setup_change);
+    access_start();
+    apply(access_change);
+    access_end(rdata, error, waits);
+  endtask
+
+  task automatic transfer(input logic write, input logic [7:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, input logic [EVENTS-1:0] setup_events,
+                          input logic [EVENTS-1:0] access_events, output logic [31:0] rdata,
+                          output logic error, output int unsigned waits);
+    transfer_changing(write, addr, data, strb, pulse_of(setup_events), pulse_of(access_events),
+                      rdata, error, waits);
+  endtask
+
+  // One transfer in the next cycle, which must take no wait state
+  task automatic apb(input logic write, input logic [7:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, input logic [EVENTS-1:0] setup_events,
+                     input logic [EVENTS-1:0] access_events, output logic [31:0] rdata,
+                     output logic error);
+    int unsigned waits;
+    next_cycle();
+    transfer(write, addr, data, strb, setup_events, access_events, rdata, error, waits);
+    if (waits != 0) fail($sformatf("%0d wait states at address %h", waits, addr));
   endtask
 
   task automatic read(input logic [7:0] addr, output logic [31:0] rdata);
     logic error;
-    apb(1'b0, addr, $urandom, 4'($urandom), '0, rdata, error);
+    apb(1'b0, addr, $urandom, 4'($urandom), '0, '0, rdata, error);
   endtask
 
   task automatic write(input logic [7:0] addr, input logic [31:0] data, input logic [3:0] strb);
     logic [31:0] rdata;
     logic        error;
-    apb(1'b1, addr, data, strb, '0, rdata, error);
+    apb(1'b1, addr, data, strb, '0, '0, rdata, error);
+  endtask
+
+  task automatic check_value(input logic [31:0] seen, input logic [31:0] expected,
+                             input logic [7:0] addr, input string what);
+    if (seen !== expected) begin
+      fail($sformatf("%s: read %h at %h, expected %h", what, seen, addr, expected));
+    end
   endtask
 
   task automatic expect_read(input logic [7:0] addr, input logic [31:0] expected,
                              input string what);
     logic [31:0] rdata;
     read(addr, rdata);
-    if (rdata !== expected) begin
-      fail($sformatf("%s: read %h at %h, expected %h", what, rdata, addr, expected));
+    check_value(rdata, expected, addr, what);
+  endtask
+
+  // Read with one input change in its setup cycle or in its access cycle
+  task automatic read_with_change(input logic [7:0] addr, input logic in_access,
+                                  input change_t change, output logic [31:0] rdata);
+    logic        error;
+    int unsigned waits;
+    next_cycle();
+    transfer_changing(1'b0, addr, $urandom, 4'($urandom), in_access ? pulse_of('0) : change,
+                      in_access ? change : pulse_of('0), rdata, error, waits);
+    if (waits != 0 || error !== 1'b0) begin
+      fail($sformatf("read of %h: %0d wait states, PSLVERR %b", addr, waits, error));
     end
   endtask
 
@@ -325,6 +487,36 @@ module tb;
     penable = 1'b0;
     repeat (cycles) next_cycle();
     rst_n = 1'b1;
+  endtask
+
+  // A transfer with its setup phase in the last reset cycle. Each change applies to one cycle:
+  // the setup cycle, the first cycle out of reset and the one after it.
+  task automatic reset_then_transfer(input int unsigned cycles, input logic is_write,
+                                     input logic [7:0] addr, input logic [31:0] data,
+                                     input change_t setup_change, input change_t first_change,
+                                     input change_t second_change, output logic [31:0] rdata,
+                                     output logic error, output int unsigned waits);
+    next_cycle();
+    rst_n   = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (cycles - 1) next_cycle();
+    setup_phase(is_write, addr, data, 4'hF);
+    apply(setup_change);
+    access_start();
+    rst_n = 1'b1;
+    apply(first_change);
+    if (pready === 1'b1) begin
+      access_end(rdata, error, waits);
+    end else begin
+      if (pslverr !== 1'b0 || prdata !== 32'd0) begin
+        fail($sformatf("wait state out of reset with PSLVERR %b PRDATA %h", pslverr, prdata));
+      end
+      next_cycle();
+      apply(second_change);
+      access_end(rdata, error, waits);
+      waits++;
+    end
   endtask
 
   // Directed tests
@@ -374,8 +566,7 @@ module tb;
 
     // The first window after reset sets both latency registers
     next_cycle();
-    events[EV_WINDOW] = 1'b1;
-    window_latency = 16'd1234;
+    apply(window_of(16'd1234));
     expect_read(OFF_LATENCY_LAST, 32'd1234, "latency of the first window after reset");
     expect_read(OFF_LATENCY_HWM, 32'd1234, "latency mark after the first window");
   endtask
@@ -383,37 +574,22 @@ module tb;
   task automatic test_first_cycle();
     logic [31:0] rdata;
     logic        error;
+    int unsigned waits;
 
     // Setup phase in the first cycle with rst_n high, no idle cycle before it
     background = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_n   = 1'b1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = OFF_ID;
-    @(negedge clk);
-    penable = 1'b1;
-    @(posedge clk);
-    if (pready !== 1'b1 || prdata !== ID_VALUE || pslverr !== 1'b0) begin
-      fail($sformatf("first access after reset: PREADY %b PRDATA %h", pready, prdata));
+    do_reset(2);
+    transfer(1'b0, OFF_ID, $urandom, 4'($urandom), '0, '0, rdata, error, waits);
+    if (waits != 0 || rdata !== ID_VALUE || error !== 1'b0) begin
+      fail($sformatf("first access after reset: %0d wait states, PSLVERR %b PRDATA %h", waits,
+                     error, rdata));
     end
 
     // Same with a write, then a back-to-back read of it
     do_reset(1);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = OFF_CTRL;
-    pwdata  = 32'h0000_0015;
-    pstrb   = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
-    @(posedge clk);
-    if (pready !== 1'b1) fail("first write after reset not ready");
-    apb(1'b0, OFF_CTRL, 32'd0, 4'h0, '0, rdata, error);
+    transfer(1'b1, OFF_CTRL, 32'h0000_0015, 4'hF, '0, '0, rdata, error, waits);
+    if (waits != 0) fail($sformatf("first write after reset took %0d wait states", waits));
+    apb(1'b0, OFF_CTRL, 32'd0, 4'h0, '0, '0, rdata, error);
     if (rdata !== 32'h0000_0015) fail($sformatf("first write after reset read %h", rdata));
   endtask
 
@@ -476,10 +652,7 @@ module tb;
 
     // Each flag from its own event
     for (int flag = 0; flag < 4; flag++) begin
-      logic [EVENTS-1:0] single;
-      single = '0;
-      single[(flag==0)?EV_OVERFLOW : EV_FRAMING+flag-1] = 1'b1;
-      apb(1'b0, OFF_ID, 32'd0, 4'h0, single, rdata, error);
+      apb(1'b0, OFF_ID, 32'd0, 4'h0, '0, flag_pulse(flag), rdata, error);
       expect_read(OFF_ERR_FLAGS, 32'(1 << flag), "flag from its event");
       write(OFF_ERR_FLAGS, 32'hFFFF_FFF0 | 32'(~(1 << flag) & 4'hF), 4'hF);
       expect_read(OFF_ERR_FLAGS, 32'(1 << flag), "write of 0 keeps the flag");
@@ -490,11 +663,11 @@ module tb;
     end
 
     // Set wins over a clear in the same cycle
-    apb(1'b0, OFF_ID, 32'd0, 4'h0, 6'b111100, rdata, error);
+    apb(1'b0, OFF_ID, 32'd0, 4'h0, '0, 6'b111100, rdata, error);
     expect_read(OFF_ERR_FLAGS, 32'hF, "all flags");
-    apb(1'b1, OFF_ERR_FLAGS, 32'hF, 4'hF, 6'b001000, rdata, error);
+    apb(1'b1, OFF_ERR_FLAGS, 32'hF, 4'hF, '0, 6'b001000, rdata, error);
     expect_read(OFF_ERR_FLAGS, 32'h2, "framing event during its clear");
-    apb(1'b1, OFF_ERR_FLAGS, 32'hF, 4'hF, 6'b110100, rdata, error);
+    apb(1'b1, OFF_ERR_FLAGS, 32'hF, 4'hF, '0, 6'b110100, rdata, error);
     expect_read(OFF_ERR_FLAGS, 32'hD, "three events during a clear");
     write(OFF_ERR_FLAGS, 32'hF, 4'h1);
     expect_read(OFF_ERR_FLAGS, 32'h0, "clear all");
@@ -528,11 +701,12 @@ module tb;
       expect_read(offsets[i], 32'd0, "counter after a clear");
 
       // A clear in the cycle of an event leaves 1
-      apb(1'b1, offsets[i], 32'hFFFF_FFFF, 4'hF, 6'(1 << i), rdata, error);
+      apb(1'b1, offsets[i], 32'hFFFF_FFFF, 4'hF, '0, 6'(1 << i), rdata, error);
       expect_read(offsets[i], 32'd1, "counter cleared in the cycle of an event");
     end
 
     // Wrap from all ones. The counter is forced there because 2^32 events would take too long.
+    next_cycle();
     force u_regs.counter[0] = 32'hFFFF_FFFF;
     next_cycle();
     release u_regs.counter[0];
@@ -557,11 +731,9 @@ module tb;
 
     // Latency marks
     next_cycle();
-    events[EV_WINDOW] = 1'b1;
-    window_latency = 16'd700;
+    apply(window_of(16'd700));
     next_cycle();
-    events[EV_WINDOW] = 1'b1;
-    window_latency = 16'd300;
+    apply(window_of(16'd300));
     next_cycle();
     expect_read(OFF_LATENCY_HWM, 32'd700, "latency mark");
     expect_read(OFF_LATENCY_LAST, 32'd300, "last latency");
@@ -569,18 +741,12 @@ module tb;
     expect_read(OFF_LATENCY_HWM, 32'd300, "latency mark cleared to the last latency");
 
     // A clear in the cycle of a window, which brings its new latency with it
-    next_cycle();
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = OFF_LATENCY_HWM;
-    pwdata  = '0;
-    pstrb   = 4'hF;
-    next_cycle();
-    penable = 1'b1;
-    events[EV_WINDOW] = 1'b1;
-    window_latency = 16'd65535;
-    @(posedge clk);
+    begin
+      int unsigned waits;
+      next_cycle();
+      transfer_changing(1'b1, OFF_LATENCY_HWM, 32'd0, 4'hF, pulse_of('0), window_of(16'd65535),
+                        rdata, error, waits);
+    end
     expect_read(OFF_LATENCY_HWM, 32'd65535, "latency mark cleared in the cycle of a window");
     expect_read(OFF_LATENCY_LAST, 32'd65535, "saturated latency");
   endtask
@@ -592,15 +758,15 @@ module tb;
     background = 1'b0;
     write(OFF_CTRL, 32'h0000_0031, 4'hF);
     write(OFF_ERR_ENABLE, 32'h0000_0005, 4'hF);
-    apb(1'b0, OFF_ID, 32'd0, 4'h0, 6'b111111, rdata, error);
+    apb(1'b0, OFF_ID, 32'd0, 4'h0, '0, 6'b111111, rdata, error);
     for (int i = 0; i < MAPPED_WORDS; i++) read(8'(4 * i), saved[i]);
 
     for (int word = MAPPED_WORDS; word < 64; word++) begin
-      apb(1'b0, 8'(4 * word + $urandom_range(3)), 32'd0, 4'h0, '0, rdata, error);
+      apb(1'b0, 8'(4 * word + $urandom_range(3)), 32'd0, 4'h0, '0, '0, rdata, error);
       if (error !== 1'b1 || rdata !== 32'd0) begin
         fail($sformatf("unmapped read of word %0d: PSLVERR %b data %h", word, error, rdata));
       end
-      apb(1'b1, 8'(4 * word), 32'hFFFF_FFFF, 4'hF, '0, rdata, error);
+      apb(1'b1, 8'(4 * word), 32'hFFFF_FFFF, 4'hF, '0, '0, rdata, error);
       if (error !== 1'b1) fail($sformatf("unmapped write of word %0d without PSLVERR", word));
     end
     for (int i = 0; i < MAPPED_WORDS; i++) begin
@@ -609,7 +775,7 @@ module tb;
 
     // Mapped accesses never raise PSLVERR
     for (int i = 0; i < MAPPED_WORDS; i++) begin
-      apb(1'b0, 8'(4 * i), 32'd0, 4'h0, '0, rdata, error);
+      apb(1'b0, 8'(4 * i), 32'd0, 4'h0, '0, '0, rdata, error);
       if (error !== 1'b0) fail($sformatf("PSLVERR on mapped word %0d", i));
     end
   endtask
@@ -619,23 +785,236 @@ module tb;
     logic        error;
     background = 1'b0;
     for (int flag = 0; flag < 4; flag++) begin
-      logic [EVENTS-1:0] single;
-      single = '0;
-      single[(flag==0)?EV_OVERFLOW : EV_FRAMING+flag-1] = 1'b1;
-
       write(OFF_ERR_ENABLE, 32'hF & ~32'(1 << flag), 4'h1);
-      apb(1'b0, OFF_ID, 32'd0, 4'h0, single, rdata, error);
+      apb(1'b0, OFF_ID, 32'd0, 4'h0, '0, flag_pulse(flag), rdata, error);
       apb_idle(2);
       if (irq !== 1'b0) fail($sformatf("irq with flag %0d disabled", flag));
+
+      // The enable lands at the end of the access phase and irq follows one cycle later
       write(OFF_ERR_ENABLE, 32'(1 << flag), 4'h1);
-      @(posedge clk);
-      if (irq !== 1'b0) fail("irq in the cycle of the enable write");
-      apb_idle(1);
+      next_cycle();
+      if (irq !== 1'b0) fail("irq in the cycle after the enable write");
+      next_cycle();
       if (irq !== 1'b1) fail($sformatf("no irq from flag %0d", flag));
       write(OFF_ERR_FLAGS, 32'(1 << flag), 4'h1);
       apb_idle(2);
       if (irq !== 1'b0) fail($sformatf("irq stays after flag %0d is cleared", flag));
     end
+  endtask
+
+  // Reads whose source changes in the setup cycle and in the access cycle. Counters, flags and
+  // marks take an event at the end of its cycle, so neither change is seen until the next
+  // read. STATUS and LATENCY_LAST show their inputs as they are in the setup cycle.
+  task automatic test_read_timing();
+    logic [31:0] rdata;
+    logic [ 7:0] offsets[EVENTS];
+    background = 1'b0;
+    offsets = '{
+        OFF_ROUNDS,
+        OFF_WINDOWS,
+        OFF_OVERFLOWS,
+        OFF_FRAMING_ERRS,
+        OFF_SEQUENCE_ERRS,
+        OFF_CAPACITY_ERRS
+    };
+
+    // Counters
+    for (int i = 0; i < EVENTS; i++) begin
+      write(offsets[i], 32'd0, 4'hF);
+      read_with_change(offsets[i], 1'b0, pulse_of(EVENTS'(1 << i)), rdata);
+      check_value(rdata, 32'd0, offsets[i], "counter step in the setup cycle");
+      expect_read(offsets[i], 32'd1, "counter after a step in the setup cycle");
+      read_with_change(offsets[i], 1'b1, pulse_of(EVENTS'(1 << i)), rdata);
+      check_value(rdata, 32'd1, offsets[i], "counter step in the access cycle");
+      expect_read(offsets[i], 32'd2, "counter after a step in the access cycle");
+    end
+
+    // Error flags
+    for (int flag = 0; flag < 4; flag++) begin
+      for (int in_access = 0; in_access < 2; in_access++) begin
+        write(OFF_ERR_FLAGS, 32'hF, 4'h1);
+        read_with_change(OFF_ERR_FLAGS, in_access != 0, pulse_of(flag_pulse(flag)), rdata);
+        check_value(rdata, 32'd0, OFF_ERR_FLAGS,
+                    (in_access != 0) ? "flag set in the access cycle" : "flag set in the setup cycle");
+        expect_read(OFF_ERR_FLAGS, 32'(1 << flag), "flag after its event");
+      end
+    end
+    write(OFF_ERR_FLAGS, 32'hF, 4'h1);
+
+    // Backlog mark
+    backlog = 7'd5;
+    write(OFF_BACKLOG_HWM, 32'd0, 4'h0);
+    read_with_change(OFF_BACKLOG_HWM, 1'b0, backlog_of(7'd30), rdata);
+    check_value(rdata, 32'd5, OFF_BACKLOG_HWM, "backlog mark rising in the setup cycle");
+    expect_read(OFF_BACKLOG_HWM, 32'd30, "backlog mark after the setup cycle");
+    read_with_change(OFF_BACKLOG_HWM, 1'b1, backlog_of(7'd40), rdata);
+    check_value(rdata, 32'd30, OFF_BACKLOG_HWM, "backlog mark rising in the access cycle");
+    expect_read(OFF_BACKLOG_HWM, 32'd40, "backlog mark after the access cycle");
+
+    // Latency mark
+    next_cycle();
+    apply(window_of(16'd100));
+    write(OFF_LATENCY_HWM, 32'd0, 4'h0);
+    read_with_change(OFF_LATENCY_HWM, 1'b0, window_of(16'd500), rdata);
+    check_value(rdata, 32'd100, OFF_LATENCY_HWM, "latency mark rising in the setup cycle");
+    expect_read(OFF_LATENCY_HWM, 32'd500, "latency mark after the setup cycle");
+    read_with_change(OFF_LATENCY_HWM, 1'b1, window_of(16'd900), rdata);
+    check_value(rdata, 32'd500, OFF_LATENCY_HWM, "latency mark rising in the access cycle");
+    expect_read(OFF_LATENCY_HWM, 32'd900, "latency mark after the access cycle");
+
+    // The latency input arrives a cycle after the hand-off that LATENCY_LAST shows, so a window
+    // event in the setup cycle is already in the register of that cycle
+    read_with_change(OFF_LATENCY_LAST, 1'b0, window_of(16'd1200), rdata);
+    check_value(rdata, 32'd1200, OFF_LATENCY_LAST, "latency arriving in the setup cycle");
+    expect_read(OFF_LATENCY_LAST, 32'd1200, "latency after the setup cycle");
+    read_with_change(OFF_LATENCY_LAST, 1'b1, window_of(16'd1500), rdata);
+    check_value(rdata, 32'd1200, OFF_LATENCY_LAST, "latency arriving in the access cycle");
+    expect_read(OFF_LATENCY_LAST, 32'd1500, "latency after the access cycle");
+
+    // STATUS
+    busy = 1'b0;
+    experiment_open = 1'b0;
+    backlog = 7'd3;
+    windows_waiting = 4'd1;
+    read_with_change(OFF_STATUS, 1'b0, status_of(1'b1, 1'b1, 7'd20, 4'd4), rdata);
+    check_value(rdata, 32'h0004_1403, OFF_STATUS, "STATUS changing in the setup cycle");
+    expect_read(OFF_STATUS, 32'h0004_1403, "STATUS after the setup cycle");
+    read_with_change(OFF_STATUS, 1'b1, status_of(1'b0, 1'b1, 7'd55, 4'd7), rdata);
+    check_value(rdata, 32'h0004_1403, OFF_STATUS, "STATUS changing in the access cycle");
+    expect_read(OFF_STATUS, 32'h0007_3702, "STATUS after the access cycle");
+  endtask
+
+  // First access after reset, with its setup phase in the last reset cycle and in the first
+  // cycle out of reset
+  task automatic test_first_access();
+    logic [31:0] rdata;
+    logic        error;
+    int unsigned waits;
+    change_t     none;
+    background = 1'b0;
+    none = pulse_of('0);
+
+    for (int cycles = 1; cycles <= 3; cycles += 2) begin
+      // Setup phase in reset. The response is taken in the wait cycle, so a round there is
+      // counted only by the next read, and one in the reset cycle is lost.
+      reset_then_transfer(cycles, 1'b0, OFF_ROUNDS, $urandom, pulse_of(6'(1 << EV_ROUND)),
+                          pulse_of(6'(1 << EV_ROUND)), pulse_of(6'(1 << EV_ROUND)), rdata, error,
+                          waits);
+      if (waits != 1 || error !== 1'b0) begin
+        fail($sformatf("read from reset: %0d wait states, PSLVERR %b", waits, error));
+      end
+      check_value(rdata, 32'd0, OFF_ROUNDS, "ROUNDS read from reset");
+      expect_read(OFF_ROUNDS, 32'd2, "rounds of the wait and completing cycles");
+
+      reset_then_transfer(cycles, 1'b0, OFF_STATUS, $urandom, status_of(1'b1, 1'b0, 7'd9, 4'd2),
+                          status_of(1'b0, 1'b1, 7'd33, 4'd6), status_of(1'b1, 1'b1, 7'd60, 4'd8),
+                          rdata, error, waits);
+      if (waits != 1) fail($sformatf("STATUS read from reset: %0d wait states", waits));
+      check_value(rdata, 32'h0006_2102, OFF_STATUS, "STATUS read from reset");
+
+      reset_then_transfer(cycles, 1'b0, OFF_ID, $urandom, none, none, none, rdata, error, waits);
+      if (waits != 1) fail($sformatf("ID read from reset: %0d wait states", waits));
+      check_value(rdata, ID_VALUE, OFF_ID, "ID read from reset");
+
+      reset_then_transfer(cycles, 1'b0, 8'hC4, $urandom, none, none, none, rdata, error, waits);
+      if (waits != 1 || error !== 1'b1 || rdata !== 32'd0) begin
+        fail($sformatf("unmapped read from reset: %0d wait states, PSLVERR %b PRDATA %h", waits,
+                       error, rdata));
+      end
+
+      reset_then_transfer(cycles, 1'b1, OFF_CTRL, 32'h0000_001D, none, none, none, rdata, error,
+                          waits);
+      if (waits != 1 || error !== 1'b0) begin
+        fail($sformatf("write from reset: %0d wait states, PSLVERR %b", waits, error));
+      end
+      expect_read(OFF_CTRL, 32'h0000_001D, "CTRL written from reset");
+
+      // Setup phase in the first cycle out of reset
+      do_reset(cycles);
+      transfer_changing(1'b0, OFF_ROUNDS, $urandom, 4'hF, pulse_of(6'(1 << EV_ROUND)),
+                        pulse_of(6'(1 << EV_ROUND)), rdata, error, waits);
+      if (waits != 0) fail($sformatf("read out of reset: %0d wait states", waits));
+      check_value(rdata, 32'd0, OFF_ROUNDS, "ROUNDS read out of reset");
+      expect_read(OFF_ROUNDS, 32'd2, "rounds of the setup and access cycles");
+
+      do_reset(cycles);
+      transfer_changing(1'b0, OFF_STATUS, $urandom, 4'hF, status_of(1'b1, 1'b0, 7'd9, 4'd2),
+                        status_of(1'b0, 1'b1, 7'd33, 4'd6), rdata, error, waits);
+      if (waits != 0) fail($sformatf("STATUS read out of reset: %0d wait states", waits));
+      check_value(rdata, 32'h0002_0901, OFF_STATUS, "STATUS read out of reset");
+
+      do_reset(cycles);
+      transfer(1'b0, OFF_LATENCY_HWM, $urandom, 4'hF, '0, '0, rdata, error, waits);
+      if (waits != 0) fail($sformatf("mark read out of reset: %0d wait states", waits));
+      check_value(rdata, 32'd0, OFF_LATENCY_HWM, "LATENCY_HWM read out of reset");
+    end
+  endtask
+
+  // Transfers with no idle cycle between them
+  task automatic test_back_to_back();
+    logic [31:0] rdata;
+    logic        error;
+    logic [ 7:0] offsets[EVENTS];
+    int unsigned start;
+    background = 1'b0;
+    offsets = '{
+        OFF_ROUNDS,
+        OFF_WINDOWS,
+        OFF_OVERFLOWS,
+        OFF_FRAMING_ERRS,
+        OFF_SEQUENCE_ERRS,
+        OFF_CAPACITY_ERRS
+    };
+
+    // Clear of an RC register, then its read
+    for (int i = 0; i < EVENTS; i++) begin
+      repeat (3) begin
+        next_cycle();
+        events[i] = 1'b1;
+      end
+      start = cycle;
+      write(offsets[i], $urandom, 4'($urandom));
+      expect_read(offsets[i], 32'd0, "counter read straight after its clear");
+      apb(1'b1, offsets[i], $urandom, 4'($urandom), '0, EVENTS'(1 << i), rdata, error);
+      expect_read(offsets[i], 32'd1, "counter read straight after a clear with an event");
+      write(offsets[i], $urandom, 4'($urandom));
+      apb(1'b0, offsets[i], $urandom, 4'($urandom), EVENTS'(1 << i), '0, rdata, error);
+      check_value(rdata, 32'd0, offsets[i], "counter event in the setup cycle after a clear");
+      expect_read(offsets[i], 32'd1, "counter after that event");
+      if (cycle - start != 14) fail($sformatf("%0d cycles for seven transfers", cycle - start));
+    end
+
+    backlog = 7'd50;
+    apb_idle(1);
+    backlog = 7'd12;
+    expect_read(OFF_BACKLOG_HWM, 32'd50, "backlog mark before its clear");
+    write(OFF_BACKLOG_HWM, $urandom, 4'($urandom));
+    expect_read(OFF_BACKLOG_HWM, 32'd12, "backlog mark read straight after its clear");
+
+    next_cycle();
+    apply(window_of(16'd800));
+    next_cycle();
+    apply(window_of(16'd250));
+    expect_read(OFF_LATENCY_HWM, 32'd800, "latency mark before its clear");
+    write(OFF_LATENCY_HWM, $urandom, 4'($urandom));
+    expect_read(OFF_LATENCY_HWM, 32'd250, "latency mark read straight after its clear");
+
+    // RW and W1C registers
+    write(OFF_CTRL, 32'h0000_0116, 4'hF);
+    expect_read(OFF_CTRL, 32'h0000_0116, "CTRL read straight after its write");
+    write(OFF_ERR_ENABLE, 32'h0000_000A, 4'hF);
+    expect_read(OFF_ERR_ENABLE, 32'h0000_000A, "ERR_ENABLE read straight after its write");
+    apb(1'b0, OFF_ID, 32'd0, 4'h0, '0, 6'b111100, rdata, error);
+    write(OFF_ERR_FLAGS, 32'h0000_0005, 4'h1);
+    expect_read(OFF_ERR_FLAGS, 32'h0000_000A, "flags read straight after a clear");
+
+    // A burst of random transfers, every read checked by the model
+    start = cycle;
+    for (int n = 0; n < 500; n++) begin
+      apb(1'($urandom_range(1)), 8'($urandom_range(63) << 2), $urandom, 4'($urandom),
+          6'($urandom) & 6'($urandom), 6'($urandom) & 6'($urandom), rdata, error);
+    end
+    if (cycle - start != 1000) fail($sformatf("%0d cycles for 500 transfers", cycle - start));
   endtask
 
   // The software header against the register table and the block itself
@@ -705,10 +1084,7 @@ module tb;
     // Error bits, one event at a time
     union_mask = 0;
     for (int flag = 0; flag < 4; flag++) begin
-      logic [EVENTS-1:0] single;
-      single = '0;
-      single[(flag==0)?EV_OVERFLOW : EV_FRAMING+flag-1] = 1'b1;
-      apb(1'b0, OFF_ID, 32'd0, 4'h0, single, rdata, error);
+      apb(1'b0, OFF_ID, 32'd0, 4'h0, '0, flag_pulse(flag), rdata, error);
       expect_read(OFF_ERR_FLAGS, ufd_header_mask(8 + flag), "header error bit");
       if (header_field(ufd_header_mask(8 + flag), 8 + flag) != 1) fail("header error shift");
       write(OFF_ERR_FLAGS, ufd_header_extra(0), 4'hF);
@@ -728,7 +1104,45 @@ module tb;
     end
   endtask
 
-  // Random mix, checked against the model every cycle
+  // Random mix, checked against the model every cycle. A reset ends idle, or before a setup
+  // phase in the first cycle out of reset, in an access phase or in a setup phase.
+  int unsigned resets_seen[4];
+
+  task automatic random_reset();
+    logic [31:0] rdata;
+    logic        error;
+    int unsigned waits;
+    int unsigned cycles;
+    int unsigned kind;
+    cycles = $urandom_range(4, 1);
+    kind = $urandom_range(3);
+    resets_seen[kind]++;
+    case (kind)
+      0: do_reset(cycles);
+      1: begin
+        do_reset(cycles);
+        transfer(1'($urandom_range(1)), 8'($urandom), $urandom, 4'($urandom), '0, '0, rdata, error,
+                 waits);
+        if (waits != 0) fail($sformatf("%0d wait states out of reset", waits));
+      end
+      2: begin
+        next_cycle();
+        setup_phase(1'($urandom_range(1)), 8'($urandom), $urandom, 4'($urandom));
+        access_start();
+        rst_n = 1'b0;
+        repeat (cycles) next_cycle();
+        rst_n = 1'b1;
+        access_end(rdata, error, waits);
+        if (waits != 1) fail($sformatf("%0d wait states after reset in an access phase", waits));
+      end
+      default: begin
+        reset_then_transfer(cycles, 1'($urandom_range(1)), 8'($urandom), $urandom, pulse_of('0),
+                            pulse_of('0), pulse_of('0), rdata, error, waits);
+        if (waits != 1) fail($sformatf("%0d wait states from reset", waits));
+      end
+    endcase
+  endtask
+
   task automatic test_random(input int unsigned transfers);
     logic [31:0] rdata;
     logic        error;
@@ -739,9 +1153,14 @@ module tb;
       window_percent = ($urandom_range(9) == 0) ? 50 : 2;
       addr = ($urandom_range(9) == 0) ? 8'($urandom) :
           8'(4 * $urandom_range(MAPPED_WORDS - 1)) | 8'($urandom_range(3));
-      apb($urandom_range(2) == 0, addr, $urandom, 4'($urandom), '0, rdata, error);
+      apb($urandom_range(2) == 0, addr, $urandom, 4'($urandom), '0, '0, rdata, error);
       if ($urandom_range(3) == 0) apb_idle($urandom_range(5));
-      if ($urandom_range(2999) == 0) do_reset($urandom_range(4, 1));
+      if ($urandom_range(999) == 0) random_reset();
+    end
+    $display("resets of each kind: %0d %0d %0d %0d", resets_seen[0], resets_seen[1],
+             resets_seen[2], resets_seen[3]);
+    for (int kind = 0; kind < 4; kind++) begin
+      if (resets_seen[kind] == 0) fail($sformatf("no reset of kind %0d", kind));
     end
   endtask
 
@@ -752,6 +1171,9 @@ module tb;
     cycle = 0;
     errors = 0;
     reads_checked = 0;
+    completed = 1'b0;
+    m_valid = 1'b0;
+    resets_seen = '{default: 0};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("transfers=%d", transfers)) transfers = 20000;
@@ -787,6 +1209,9 @@ module tb;
       "slverr": test_slverr();
       "irq": test_irq();
       "header": test_header();
+      "read_timing": test_read_timing();
+      "first_access": test_first_access();
+      "back_to_back": test_back_to_back();
       "random": test_random(transfers);
       default: fail({"unknown test ", test_name});
     endcase
