@@ -56,13 +56,14 @@ Table           Macros                       Word                               
 ==============  ===========================  ===================================  ================
 Window store    2 x 64x64                    60 detection bits of one round       window store
 Status rows     3 x 64x64 side by side       180 status bits of one layer         growth
-Vertex table    1024x16 and 512x16           root flag and rank, parity, boundary,  forest
-                                             or the parent
+Vertex table    1024x16 and 512x16           root flag and rank, parity,          forest
+                                             boundary, or the parent
 Tree table      1024x8                       two 3-bit tree directions            peel
 Fusion queue    256x16                       vertex and direction                 fusion queue
+Window queue    64x64                        one ready window                     scheduler
 ==============  ===========================  ===================================  ================
 
-The total is 57,344 bits against 65,536. A macro's read data arrives in the cycle after the address, 5 to 9 ns into that cycle at the slow corner, so every unit registers it before using it. A read therefore costs two cycles from address to usable data, and units pipeline around that.
+The total is 61,440 bits against 65,536. A macro's read data arrives in the cycle after the address, 5 to 9 ns into that cycle at the slow corner, so every unit registers it before using it. A read therefore costs two cycles from address to usable data, and units pipeline around that.
 
 No table is cleared. The status rows have a valid tag per row in flops, cleared together at the start of each basis decode, and an invalid row reads as all fresh. A vertex table word is written when its vertex becomes a seed or is attached, and a tree table entry likewise, and no entry of a vertex outside a cluster is read. B's vertex word is written at the start of every basis decode, because the previous basis may have left it pointing elsewhere, and tree walks stop at B by its address.
 
@@ -148,7 +149,9 @@ Growth and the forest
 
 Growth keeps each vertex's status in three bits, a 180-bit row per layer in the status RAM. The eight codes are fresh, in a cluster with radius 0 to 3, and marked with radius 0 to 2 (a vertex with radius 3 never needs a mark). A scan streams the rows that hold or border a growing vertex through three row registers for layers ``t-1``, ``t`` and ``t+1``, prefetches ``t+2`` into the RAM read data and writes back ``t-1`` when the window moves on. The registers hold the stored code, so a mark costs no extra bit.
 
-A candidate is a vertex in a cluster with radius below 3 and no mark, as its row was when it was loaded, so vertices attached during the scan are not visited until the next step. Finds go out for rows ``t``, ``t+1`` and ``t+2`` in that order. The issue register holds the candidates still to find of the first of these rows that has any left, as a 60-bit mask. One priority encoder picks its lowest candidate, growth asks the forest for its root, and the candidate leaves the mask as its lowest set bit. A row behind it keeps its whole mask until its turn: row ``t+1`` in the wait register, which takes the mask of row ``t+2`` as the window shifts, and row ``t+2`` in the RAM read data, from which the mask is formed again when needed. In the cycle a row issues its last find, the mask of the next row with candidates moves into the issue register, so the finds run on without a gap. For example, while row ``t`` still has finds to issue, ``t+1`` waits in the wait register, and when the last find of ``t`` goes out the mask of ``t+1`` moves over, or that of ``t+2`` if ``t+1`` has no candidates. Finds can run ahead of the scan, because no root changes during a scan. The issue unit keeps each candidate's detector in an 8-entry table until its visit, the root joins it there when the find returns, and the scan visits the oldest entry. Visits therefore follow the order of the finds, which is ascending. The find of a row's last candidate carries a flag, and its visit tells the window that row ``t`` is done.
+A candidate is a vertex in a cluster with radius below 3 and no mark, as its row was when it was loaded, so vertices attached during the scan are not visited until the next step. Finds go out for rows ``t``, ``t+1`` and ``t+2`` in that order. The issue register holds the candidates still to find of the first of these rows that has any left, as a 60-bit mask. One priority encoder picks its lowest candidate, growth asks the forest for its root, and the candidate leaves the mask as its lowest set bit. A row behind it keeps its whole mask until its turn: row ``t+1`` in the wait register, which takes the mask of row ``t+2`` as the window shifts, and row ``t+2`` in the RAM read data, from which the mask is formed again when needed. In the cycle a row issues its last find, the mask of the next row with candidates moves into the issue register, so the finds run on without a gap. For example, while row ``t`` still has finds to issue, ``t+1`` waits in the wait register, and when the last find of ``t`` goes out the mask of ``t+1`` moves over, or that of ``t+2`` if ``t+1`` has no candidates. Finds can run ahead of the scan, because no root changes during a scan. The issue unit keeps each candidate's detector in an 8-entry table from its find to its visit, and the root joins it there when the find returns. Visits therefore follow the order of the finds, which is ascending. The find of a row's last candidate carries a flag, and its visit tells the window that row ``t`` is done.
+
+The scan visits a candidate from a head register rather than from the table, so the visit logic starts from flops and the table select stays off the long path to the row registers. The table has four pointers: the request and response pointers, the fill pointer, which counts entries moved into the head, and the read pointer, which counts visits. The head keeps its table entry until it is visited, so the read pointer trails the fill pointer by one while the head is full, and the request pointer less the read pointer still counts every candidate between find and visit. The head is loaded whenever it is empty or being visited and a root is available. An entry whose root is already in the table goes first. When no such entry waits, a root arriving from the forest goes into the head straight from the find response, so the head adds no cycle. For example, with the head empty, a root returned in cycle ``c`` is visited in cycle ``c + 1``, as it would be from the table. If the head is visited in cycle ``c`` while an older root waits in the table, that entry moves up and the new root is written to the table behind it.
 
 A visit of a vertex whose cluster is active increments its radius and tests its six edges. The spatial neighbors are found by rule rather than by table: detectors are numbered row by row, so a neighbor lies 4 to 7 detectors before (NW, NE) or after (SW, SE) its vertex, and the distance depends on the basis, the corner and whether the row is odd. ``ufd_growth_pkg`` holds the rule, and the growth checker compares it with every entry of the generated tables. The visit reads the 15 entries of row ``t`` around its detector through one shifter and the same detector of rows ``t-1`` and ``t+1``. A fresh neighbor is attached at once, which sets its membership bit, and attaches in row ``t`` are placed back through a second shifter. A neighbor in a cluster gets a find of its own, its root is compared with the visit's root as it returns, and the fusion is queued only when the two differ. An edge to B is queued directly. Pushes leave in order from a four-entry FIFO whose head drives the queue port.
 
@@ -163,6 +166,8 @@ Row registers           3 x 180         rows ``t-1``, ``t`` and ``t+1`` in the s
 Candidate masks         2 x 60          candidates still to find: issue and wait registers
 Candidate table         8 x 19          detector, last-of-row flag, root and activity of each
                                         candidate from its find to its visit
+Candidate head          20              the next candidate to visit, in the same fields, and a
+                                        valid bit
 Action FIFO             4 x 34          vertex, root and a 2-bit action per edge of a visit
 Push FIFO               4 x 15          fusions in specification order
 Check FIFOs             4 x 11, 4 x 1   visit roots of neighbor finds, and whether they differ
@@ -170,7 +175,7 @@ Row tags                3 x 22          row written, growing, marked
 Find kinds              8 x 1           neighbor or candidate find, per open find
 ======================  ==============  ==========================================================
 
-The forest serves seeds, attaches, finds and the drain on one single-port table. Several finds are in flight during a scan, and a find's first read goes out in the cycle its slot is allocated when no older slot is waiting. A slot holds only the vertex it is about to read and, once it is done, the root's rank, parity and boundary. A word written while a read of the same word is in the pipeline is forwarded. When a step reads its parent straight away, the read carries the vertex it came from down the pipeline, and the next step queues a path-splitting write for it, which uses a free port cycle. A step that has to wait for the port (behind a seed, an attach or an urgent split) gives up that split, which only leaves a longer path. The forest also remembers the last two roots it found (cleared on every union), and a walk whose parent is one of them finishes without reading it.
+The forest serves seeds, attaches, finds and the drain on one single-port table. Several finds are in flight during a scan, and a find's first read goes out in the cycle its slot is allocated when no older slot is waiting. A slot holds only the vertex it is about to read and, once it is done, the root's rank, parity and boundary. A word written while a read of the same word is in the pipeline is forwarded. The write-hit register that flags this compares the issued read with the address of each write source separately (the start-of-basis word, a seed, an attach, a split and the two union writes), and the port grant then only selects one of the results, so no compare sits behind the grant logic. When a step reads its parent straight away, the read carries the vertex it came from down the pipeline, and the next step queues a path-splitting write for it, which uses a free port cycle. A step that has to wait for the port (behind a seed, an attach or an urgent split) gives up that split, which only leaves a longer path. The forest also remembers the last two roots it found (cleared on every union), and a walk whose parent is one of them finishes without reading it.
 
 The drain applies one fusion at a time and takes it from the head of the queue in the cycle its near find starts. Finds and the drain never overlap, so the near and far ends of a fusion always walk in the first two slots and the find pointers stand still meanwhile. The far end is worked out in the cycle after the near find starts, by a small unit that derives the spatial neighbor from the detector's position in its row instead of the package's neighbor tables. A fusion's finds start only after the previous union's writes have entered the port pipeline, so they see the new roots through forwarding. The forest counts active clusters, and growth ends when the count is zero.
 
@@ -210,9 +215,15 @@ The output register holds the record and status fields of a beat, and it keeps t
 Register block
 --------------
 
-The register block answers APB4 accesses without wait states and keeps the configuration, the error flags, the high-water marks and six 32-bit event counters. LATENCY_LAST is not copied. It reads the scheduler's latency register, which changes only when a window is handed off, through a flag that keeps it at zero until the first window after reset.
+The register block keeps the configuration, the error flags, the high-water marks and six 32-bit event counters. LATENCY_LAST is not copied. It reads the scheduler's latency register, which changes only when a window is handed off, through a flag that keeps it at zero until the first window after reset.
+
+``prdata``, ``pready`` and ``pslverr`` come from flops, so the read select ends in a register instead of at the port. In the setup phase of a transfer the block selects the addressed register into the read data flops and sets the ready flop, and the error flop for an address outside the map. The access phase presents them, so an access still takes the two APB cycles. A read returns the register as it was in the setup cycle, and a write takes effect at the end of its access phase.
+
+The flops capture in every cycle with PSEL high that does not complete an access. The first cycle with ``rst_n`` high is still the last cycle of reset, so a setup phase there loses its capture. Its first access cycle sees PREADY low and captures instead, and the transfer completes one cycle later. For example, a read of ID with its setup phase in the first cycle with ``rst_n`` high has one wait state, and a read with its setup phase one cycle later has none, and both complete at the same edge.
 
 Reset
 -----
 
-``rst_n`` is synchronous. Every control register is reset, and no unit relies on an initial value. RAM contents are not reset. While ``rst_n`` is low ingest holds ``s_axis_tready`` low, the output unit ``m_axis_tvalid`` and the register block ``pready``.
+``rst_n`` is synchronous, and the top registers it once (``reset_n_q``) before any unit sees it. Every unit takes the registered reset, so reset acts one cycle after ``rst_n`` (Interface specification, section Reset). We register it for two reasons. No input then reaches an output through logic alone, because every output that reset holds low is gated by a flop of ours, and a path from port to port would have to meet the whole latency range of ``clk_io`` at both ends (Implementation, section Constraints). The reset also fans out from one flop to every unit with a full cycle to do it in.
+
+Ingest gates ``s_axis_tready``, the output unit ``m_axis_tvalid`` and the register block ``pready``, ``pslverr``, ``prdata`` and ``irq`` with the registered reset, so they are low from the first edge that samples ``rst_n`` low, one edge before the flops behind them are reset. A transfer that completes at that edge is still taken. The reset flop has no reset of its own and is unknown until the first clock edge. One low sample of ``rst_n`` gives one reset edge, which is a complete reset. Every control register is reset, and no unit relies on an initial value. RAM contents are not reset.

@@ -124,3 +124,27 @@ The phase sequence without gap cycles, the window queue in RAM, the extraction t
      - low
      - None needed.
      - ``top/carry_zero``
+
+Review of the registered reset and response
+-------------------------------------------
+
+The registered reset, the registered APB response, the candidate head register of the growth issue unit and the new write-hit compare of the forest were reviewed in the same way, this time from the interface specification and the RTL. We worked through a reset in the middle of a transfer, a setup phase in the last reset cycle, a visit and a fill of the head in the same cycle, a root that returns while the candidate table is empty, and a write to an RC register followed at once by a read, each in a small simulation of the block or of the unit. Two faults showed, and both are fixed.
+
+The other cases held. A transfer with its setup phase in the first cycle with ``rst_n`` high takes one wait state and returns the register as it is in its access cycle, and one a cycle later takes none (``unit/regs/first_access``, ``top/reset_read_first``, ``top/reset_read_second``). A read straight after the clear of a counter returns 0, or 1 when an event falls in the access cycle of the clear (``unit/regs/back_to_back``). A sequence error swept over twelve positions around such a clear and read of SEQUENCE_ERRS gave the value of the specification in each. The head register and the write-hit compare change no cycle. In every growth and forest unit test, the ports of the issue unit and the forest's write-hit register carried the same values in every cycle as in the RTL before the change. In the four growth tests where we counted them, a visit met a root from the find response in the same cycle 13,173 to 46,128 times, and a root went straight into an empty head 5,990 to 29,244 times. The growth checker also asserts in every unit and top-level test that the head is full exactly when the response pointer is ahead of the read pointer, and that the fill pointer is the read pointer plus the head's valid bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A read of ID has its setup phase in the cycle in which ``rst_n`` first goes low. In the next cycle, the first one of reset, PREADY is high, PRDATA holds 0x5546_0B01 and ``irq`` is still high, because the response and interrupt flops are cleared only at the following edge. The interface specification requires them low from the edge that first samples ``rst_n`` low. A write in the same place completes on the bus although reset discards it.
+     - medium
+     - PREADY, PSLVERR, PRDATA and ``irq`` are gated by the registered reset, which is a flop, so no input reaches them through logic. A transfer caught in its access phase by reset completes after reset with one wait state.
+     - the register checker's assertion that all four are low in every reset cycle, ``unit/regs/random_a`` and ``random_b`` (resets in access phases, every cycle against the register model), ``top/reset_read_at_edge``
+   * - Every unit sees reset through the reset register, so the gate-level reset check, which tied ``rst_n`` low and listed the flops with a constant next state, would have found only the reset register and compared one flop after reset. Reduced that way after a generic Yosys synthesis of the RTL, 1 of 3,592 flops had a constant next state, against 1,149 of 3,533 before the change.
+     - medium
+     - The reset list is found in three reductions, the last with the reset register's output tied low (Implementation, section Gate-level simulation). The script stops when it finds no reset register or a flop that takes a constant from ``rst_n`` directly.
+     - ``make gls``, which also checks the reset register after the last edge with ``rst_n`` low and after the last reset edge

@@ -35,7 +35,7 @@ Constraints
 
 The clock is the specification's 15.625 ns (64 MHz). The ports are timed against ``clk_io``, a virtual clock with the same period. The blocks that drive our inputs and take our outputs hang off the same clock tree as we do, so their flops see about the same insertion delay as ours, and ``clk_io`` carries that delay as source latency, which the flow keeps when it propagates the clocks. A port then launches or captures where a neighbouring flop would. Before the tree is built, ``clk`` carries an ideal network latency of 1.0 ns, which the propagated tree replaces.
 
-One constraint file serves both corners, and our own tree is about twice as fast at the fast corner as at the slow one. The latency of ``clk_io`` is therefore a range and not one figure. Its minimum is the earliest sink of our tree at the fast corner and its maximum the latest sink at the slow corner, from an extracted layout of this block (0.454 ns and 1.180 ns, rounded out to 0.45 ns and 1.20 ns). STA takes the end of the range that is worse for each check, at both corners. An input's hold check launches at 0.45 ns and its setup check at 1.20 ns, and an output's hold check captures at 1.20 ns and its setup check at 0.45 ns. A neighbour anywhere on a tree like ours is covered this way, at the price of hold cells on the ports. ``make pnr`` checks that the extracted tree of the layout lies inside the range.
+One constraint file serves both corners, and our own tree is about twice as fast at the fast corner as at the slow one. The latency of ``clk_io`` is therefore a range and not one figure. Its minimum lies below the earliest sink of our tree at the fast corner and its maximum above the latest sink at the slow corner, over the extracted layouts of this block so far (0.399 ns and 1.180 ns, taken out to 0.35 ns and 1.20 ns), which leaves some room for the tree of the next layout. STA takes the end of the range that is worse for each check, at both corners. An input's hold check launches at 0.35 ns and its setup check at 1.20 ns, and an output's hold check captures at 1.20 ns and its setup check at 0.35 ns. A neighbour anywhere on a tree like ours is covered this way, at the price of hold cells on the ports. ``make pnr`` checks that the extracted tree of the layout lies inside the range.
 
 ======================================  =====================  ==================================================
 Constraint                              Value                  Reason
@@ -43,7 +43,8 @@ Constraint                              Value                  Reason
 Clock ``clk``                           15.625 ns (64 MHz)     the specification's clock
 Clock uncertainty, setup                0.25 ns                jitter and margin
 Clock uncertainty, hold                 0.10 ns                margin only, both edges come from one clock edge
-Latency of ``clk_io`` (source), min     0.45 ns                earliest sink of our tree at the fast corner
+Latency of ``clk_io`` (source), min     0.35 ns                below the earliest sink of our tree at the fast
+                                                               corner
 Latency of ``clk_io`` (source), max     1.20 ns                latest sink of our tree at the slow corner
 Ideal latency of ``clk``                1.0 ns                 tree estimate before clock-tree synthesis
 Input delay, every data input, max      4.0 ns                 source flop clock-to-output (0.5 ns) and 3.5 ns
@@ -55,10 +56,15 @@ Output delay, every output, min         0.1 ns                 a buffer and wire
                                                                the receiving flop's hold time (at most 0.1 ns)
 Input drive, output load                ``sg13g2_buf_4``,
                                         20 fF
+Max transition, every pin               1.0 ns                 the cells' own limit (2.507 ns) is the edge of
+                                                               their delay tables and lets a 1.6 ns net pass
+                                                               repair, and 1.0 ns is the SRAM default
 Hold margin (``HOLD_SLACK_MARGIN``)     0.20 ns                repair target of the flow, not in the SDC
 ======================================  =====================  ==================================================
 
 ``rst_n`` is one of the data inputs, so it is timed like the rest. There are no timing exceptions. ``make synth`` checks that every input but ``clk`` and every output has both a minimum and a maximum delay on both edges and that no timing endpoint is unconstrained. The STA here has no query for the delays of a port, so ``syn/timing.tcl`` writes the constraints back out and reads the delays from that file.
+
+``make synth`` also fails when any path runs from an input to an output through logic alone. Every input reaches a flop first and every output comes from a flop, so the count must be 0. A path between two ports is timed from ``clk_io`` to ``clk_io`` and takes the latency range at both ends. Its hold check then wants 0.7 ns of logic before any repair margin (the latency range, the two minimum delays and the hold uncertainty), and the hold cells that give it at the fast corner cost several times that at the slow one. ``syn/timing.tcl`` first finds the outputs that any input reaches and then tries every input against each of them, so the report lists each pair of ports once, with its setup slack, and the count is of pairs and not of paths. The worst setup slack is printed for flop-to-flop, input-to-register and register-to-output paths on their own.
 
 The hold margin covers the change from the global-route estimate, which the last hold repair works against, to the extraction. It moved hold slack by up to 0.37 ns with the platform's wire RC and was aimed past the remaining error with the fitted RC below. ``make pnr HOLD_SLACK_MARGIN=0.30`` overrides it for one run.
 
@@ -159,15 +165,15 @@ The clock tree of the routed netlist reaches the flops through zero-delay buffer
 
 A small C program (``dv/gls/gls_vectors.c``) generates one experiment with the seeded noise of the reference model, feeds every input beat to the whole-block model and writes the input beats, the expected output beats and their counts into files that the bench reads with ``$readmemh``. The files are made at build time in ``$(BUILD)/gls``.
 
-The bench starts the netlist with every flop and memory word unknown and holds reset for eight cycles. From the last reset cycle on it checks in every cycle that the control outputs (``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq``) are known, that the first four are low during reset and that ``irq`` stays low. ``m_axis_tdata``, ``m_axis_tlast`` and ``m_axis_tuser`` are payload and are compared, unknown bits included, on every beat that TVALID qualifies. The bench reads ID and CTRL, writes CTRL with its reset value, sends the experiment with marks on every beat and compares every output beat with the expected one, while ``m_axis_tready`` is low one cycle in four. After the last beat it reads STATUS, ERR_FLAGS, ROUNDS and WINDOWS. Inputs change 1 ns after the rising edge and outputs are sampled at the falling edge, so the zero-delay netlist never races the bench.
+The bench starts the netlist with every flop and memory word unknown and drives ``rst_n`` low at the first eight clock edges. The block registers ``rst_n``, so its units are reset at edges 2 to 9 and the ports open in the cycle after edge 9. From the first edge on, the bench checks in every cycle that the control outputs (``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq``) are known, that all five are low up to edge 9 and that ``irq`` stays low. PREADY and PSLVERR must be low and PRDATA 0 outside an access phase, and PRDATA must be 0 in the access phase of a write. ``m_axis_tdata``, ``m_axis_tlast`` and ``m_axis_tuser`` are payload and are compared, unknown bits included, on every beat that TVALID qualifies. The bench reads ID with its setup phase in the first cycle with ``rst_n`` high, which must take exactly one wait state, then reads CTRL, writes it with its reset value and reads it again, each without a wait state. It then sends the experiment with marks on every beat and compares every output beat with the expected one, while ``m_axis_tready`` is low one cycle in four. After the last beat it reads STATUS, ERR_FLAGS, ROUNDS and WINDOWS. Inputs change 1 ns after the rising edge and outputs are sampled at the falling edge, so the zero-delay netlist never races the bench.
 
-At the end of reset the bench also checks every flop that reset sets. ``dv/gls/reset_flops.py`` reads the netlist into Yosys with the cell functions of the standard-cell library, ties ``rst_n`` low and lets ABC reduce the logic, so that a flop whose D input becomes a constant is one that reset sets, whatever the state of the other flops. It writes a task with one comparison per such flop into ``$(BUILD)/gls/reset_flops.vh``, and every one of them must hold its constant after the eight reset cycles. A flop that is still unknown there shows X-pessimism in the reset logic that synthesis built, for example a next state that reduces to ``!(q | !q)`` under reset. That is 0 in silicon, but a simulator cannot resolve it from an unknown ``q``.
+The bench also checks every flop that reset sets. ``dv/gls/reset_flops.py`` reads the netlist into Yosys with the cell functions of the standard-cell library and lets ABC reduce the logic in three runs. Every unit sees reset through the flop that registers ``rst_n``, so tying ``rst_n`` low alone would make only that flop's next state constant. The first two runs tie ``rst_n`` low and high, and a flop whose next state follows ``rst_n`` is the reset register. The script stops if any other flop takes a constant from ``rst_n`` directly. The third run reduces a copy of the netlist with the reset register's output tied low, and a flop whose D input becomes a constant there is one that reset sets, whatever the state of the other flops. The script writes a task with one comparison per flop into ``$(BUILD)/gls/reset_flops.vh``. After edge 8 and again after edge 9, every listed flop must hold its constant and the reset register the value of ``rst_n`` it last sampled. A flop that is still unknown there shows X-pessimism in the reset logic that synthesis built, for example a next state that reduces to ``!(q | !q)`` under reset. That is 0 in silicon, but a simulator cannot resolve it from an unknown ``q``.
 
-The default experiment is seed 2, six rounds at p = q = 1 %. It has 24 input beats and 15 output beats (six records, one of them with a flip, and a trailer with 17 frame bits set). The run takes 618 cycles, which Icarus simulates in about 7 seconds. Generating the vectors, the reset list and the compiled bench adds about 50 seconds.
+The default experiment is seed 2, six rounds at p = q = 1 %. It has 24 input beats and 15 output beats (six records, one of them with a flip, and a trailer with 17 frame bits set). The run takes 615 cycles, which Icarus simulates in about 7 seconds. Generating the vectors, the reset list and the compiled bench adds about a minute.
 
 Result
 ~~~~~~
 
-``make gls`` passes on the netlist of ``make synth`` from this tree (34,288 cells). 1,149 of the 3,533 flops have a constant next state under reset, and all of them hold their reset values after reset. Every control output is known in each of the 615 cycles, 15 of 15 output beats match the model, and every register read matches. It also passed on the earlier tree of the layout runs (36,025 cells, 1,201 of 3,789 flops, 618 cycles). ``make gls_pnr`` passes on the routed netlist of the run on this tree (38,482 cells, since the flow leaves the 104 antenna diodes out of it), with the same 1,149 reset flops, 615 cycles and 15 of 15 beats. During that layout, the netlists written from its placement, clock-tree and global-route databases passed as well, and so did an experiment of 33 rounds (42 output beats) on the global-route netlist.
+The figures below come from the RTL before the reset and the APB response were registered, with the bench and reset check of that RTL, which tied ``rst_n`` alone. ``make gls`` passed on the netlist of ``make synth`` of that RTL (34,288 cells). 1,149 of the 3,533 flops had a constant next state under reset, and all of them held their reset values after reset. Every control output was known in each of the 615 cycles, 15 of 15 output beats matched the model, and every register read matched. It also passed on the earlier tree of the layout runs (36,025 cells, 1,201 of 3,789 flops, 618 cycles). ``make gls_pnr`` passed on the routed netlist of the run on that RTL (38,482 cells, since the flow leaves the 104 antenna diodes out of it), with the same 1,149 reset flops, 615 cycles and 15 of 15 beats. During that layout, the netlists written from its placement, clock-tree and global-route databases passed as well, and so did an experiment of 33 rounds (42 output beats) on the global-route netlist.
 
 An earlier netlist of the scheduler left ``u_scheduler.head_ptr[0]`` unknown after reset in just this way, and ``m_axis_tvalid`` then became unknown in cycle 51. In the RTL the reset branch sets that pointer whatever the other signals are, so the unknown came from the way synthesis built the logic and not from the RTL. The current netlist builds it differently, and no RTL change was made for it. Because the cause lies in how synthesis restructures the logic, it can come back with any netlist, and the reset check above reports it by flop name. We confirmed that by planting exactly that logic on ``u_scheduler.head_ptr[0]`` in a copy of the netlist: the check reported that flop and the run failed, although all 15 output beats of this short experiment still matched.
