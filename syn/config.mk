@@ -42,6 +42,13 @@ export POST_PDN_TCL = $(UFD_ROOT)/syn/macro_power.tcl
 export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN ?= 0.20
 
+# The repairs work against global-route estimates, and the extraction of the first layout with
+# the 1.0 ns transition limit put the port nets about 30 % above them (1.315 ns at
+# m_axis_tdata[4], estimated at 1.00 ns). Slew and capacitance are therefore repaired with a
+# margin, which also covers SRAM outputs that came out 0.01 to 0.02 pF over their 0.06 pF limit.
+export SLEW_MARGIN ?= 30
+export CAP_MARGIN ?= 20
+
 # Wire RC for the estimates before extraction, fitted to an extracted layout of this block. The
 # platform's values put about three times the resistance on Metal2 and Metal3, and the tree and
 # the hold repair then worked to a clock 0.5 ns later than the routed one.
