@@ -156,7 +156,7 @@ Offset  Name           Type  Fields
 0x34    CAPACITY_ERRS  RC    aborted basis decodes
 ======  =============  ====  ========================================================
 
-RC registers are cleared by a write of any value (PSTRB is ignored for them). A high-water mark is cleared to the current value of its source. Counters are 32 bits and wrap.
+RC registers are cleared by a write of any value (PSTRB is ignored for them). A high-water mark is cleared to the current value of its source. Counters are 32 bits and wrap. BACKLOG_HWM takes the backlog one cycle after STATUS shows it, so a read can return a mark one round below the STATUS backlog of the same cycle.
 
 The CTRL fields are sampled when a window starts and hold for both of its bases, so a write during a decode takes effect at the next window. The reference model follows the same rule.
 

@@ -37,6 +37,8 @@ Top-level tests
 
 The random tests draw phenomenological noise from the model's generator, send it through the input stream and compare everything that comes out. The output stalls at random (``+stall`` per cycle, ``+stall_window`` for long holds), and the input has random gaps (``+gap``). Besides the comparison with the model, the sink checks on its own that the records of each experiment are numbered 0, 1, 2 and so on, modulo 65536.
 
+Every test also checks the ports in every cycle against the Reset and Registers sections of the interface specification. The block registers ``rst_n``, so the first edge that samples it low is still a normal edge. A transfer at that edge counts for the source, the sink and the model, and the model is reset with the units one edge later. From that edge on, as long as ``rst_n`` was low one edge earlier, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` must be low and ``prdata`` 0. The APB master expects PREADY, PSLVERR and PRDATA low outside the access phase and PRDATA 0 in the access phase of a write. Every access must complete without a wait state, except one whose setup phase falls in a cycle where the block is still in reset, which must take exactly one. At the first edge after power-up the units have not yet seen their own reset, so the bound checkers are switched off for that edge alone.
+
 =========================  =====================================================================
 Test                       What it shows
 =========================  =====================================================================
@@ -76,7 +78,17 @@ reset_peel_union           reset in the cycle of a union while the peel unit is 
 reset_peel_seed            the same in the cycle of a seed during an extraction
 reset_carry                reset while window 0 has left a carry for window 1
 reset_stalled              reset with the output stalled and two windows decoded
-reset_first_cycle          every port offers a transfer in the first cycle after reset
+reset_first_cycle          every port offers a transfer from the first cycle with ``rst_n``
+                           high, the input beat is taken in the second and the APB read
+                           completes after one wait state
+reset_read_first, _second  the first access after each of eight resets of one to four low
+                           samples, with its setup phase in the first cycle with ``rst_n`` high
+                           (one wait state) or the second (none), for reset values, PSLVERR and
+                           a write to CTRL
+reset_beat_first, _second  an input beat offered in the first cycle with ``rst_n`` high waits
+                           for the second, and one first offered in the second is taken at once
+reset_read_at_edge         a read whose access phase ends at the first edge that samples
+                           ``rst_n`` low returns CTRL as written
 regs_map                   ID at every byte offset, writes to read-only registers, CTRL byte
                            lanes, PSLVERR outside the map, CTRL values reaching the decoder
 regs_status                STATUS while an experiment is open and windows wait, and the
@@ -85,6 +97,17 @@ regs_irq                   each flag with and without its enable, W1C with and w
                            byte lane, and the overflow flag reaching irq
 regs_ctrl_midwindow        a CTRL write during a decode takes effect at the next window
 regs_same_cycle            a flag cleared and a counter written in the cycle of their event
+regs_back_to_back          reads and writes back to back, PSEL held high from each access phase
+                           into the next setup phase
+regs_sample_rounds         ROUNDS and STATUS over 44-round experiments with input gaps
+regs_sample_backlog        BACKLOG_HWM while the first window's rounds are stored
+regs_sample_windows        WINDOWS, LATENCY_LAST and LATENCY_HWM over three hand-offs
+regs_sample_overflow       OVERFLOWS and the overflow flag, output held until the input stalls
+regs_sample_framing        FRAMING_ERRS and the framing flag, TLAST early on each beat and
+                           missing
+regs_sample_sequence       SEQUENCE_ERRS and the sequence flag, unmarked and final-only rounds
+                           with no experiment open
+regs_sample_capacity       CAPACITY_ERRS and the capacity flag, aborts at p = 12 %
 case_*                     the directed cases in ``dv/tests/cases``, each named after its file
 boundary_tie               lone defects at detectors with two boundary edges, lower code taken
 trailer_race_held, _ready  a one-round experiment within 8 cycles of a last window's hand-off
@@ -104,6 +127,10 @@ accuracy_ci                1000 experiments at p = 1 %, logical errors of the bl
 =========================  =====================================================================
 
 The directed cases cover the faults found when the design was reviewed: a two-defect pair at distance two, four defects in a column whose unions chain, seeds and chains straddling the commit boundary, an odd cluster meeting one that already holds B, two clusters reaching one fresh vertex in the same step, rounds with only measurement errors, boundary fusions in both bases straight after reset, steps that alternate between attaches and fusions, a carry used once, experiments of 1, 11, 21, 22, 23, 32, 33 and 44 rounds, and the five-error chain that an erasing predecoder would turn into a logical error.
+
+The ``regs_sample`` tests read one register back to back while traffic changes its source, with one or two idle cycles now and then to shift the phase of the reads. Each run starts from reset, and every read must return the value that the register holds in its setup cycle, counted from the events that the testbench records. BACKLOG_HWM takes a new backlog one cycle after STATUS shows it, as the interface specification states. The runs go on until, for every source, some read had a change in its setup cycle and another in its access cycle, and the test fails if 16 runs per register do not get there.
+
+The overflow and framing events are placed from the input port alone, one cycle after the beat that causes them, with the framing rules followed beat by beat. The ports do not show when a round is stored, a window is handed off, ingest drops a round outside an experiment or a basis aborts, so the testbench takes these events from the round link, the hand-off link, ingest's sequence event and the scheduler's abort. These are the points that the latency measurement uses. WINDOWS and LATENCY_HWM then take a hand-off one cycle after LATENCY_LAST. The release of rounds by the store can be placed neither from the ports nor from those links, so the backlog is compared only until eight cycles after the first window's trigger round, when no window can have been decoded yet. After that, the STATUS reads leave the backlog field out.
 
 The window latency in ``latency_wrap`` is the testbench's own count from the cycle the trigger round crosses the round link to the hand-off. Every window of the run is checked, and the run fails if any cycle between the first trigger and the last hand-off lies outside every window, or if that span is not longer than 2^20 cycles. A cycle counter of 20 bits or fewer therefore wraps at least once inside a checked window, whatever its value at reset. The interface specification gives no rule for a latency above 65,535 cycles, so no top-level test holds a window that long (``scheduler/latency_saturation*`` covers it at unit level).
 
@@ -253,7 +280,7 @@ peel/dense_stress                 noise up to p = 8 %, with long walks and model
 Registers, formal properties and model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register tests (``reset_values``, ``first_cycle``, ``rw_strobes``, ``w1c``, ``rc_counters``, ``slverr``, ``irq``, ``header`` and two random runs of 30,000 transfers) compare every read with the cycle model, and ``header`` checks ``sw/ufd_regs.h`` against the RTL. The ``formal_sva`` runs drive the queue, store, scheduler, peel unit and registers with random stimulus under the same properties that the formal flow proves. The ``model`` tests are the C model's self-tests: lattice geometry, step and queue limits, the small decoding cases of the specification, random windows against the trace rules, window triggers, the global decoder and the accuracy of the block model.
+The register tests (``reset_values``, ``first_cycle``, ``rw_strobes``, ``w1c``, ``rc_counters``, ``slverr``, ``irq``, ``header``, ``read_timing``, ``first_access``, ``back_to_back`` and two random runs of 30,000 transfers) compare every read with the cycle model, and ``header`` checks ``sw/ufd_regs.h`` against the RTL. The model captures the response in the setup phase, so ``read_timing`` changes the source of each status register in the setup cycle and, separately, in the access cycle of a read. ``first_access`` puts the setup phase of the first transfer in the last reset cycle (one wait state) and in the first cycle out of reset (none), and ``back_to_back`` clears each RC register and reads it in the next transfer with no idle cycle. The random runs also place resets in setup and access phases. The ``formal_sva`` runs drive the queue, store, scheduler, peel unit and registers with random stimulus under the same properties that the formal flow proves. The ``model`` tests are the C model's self-tests: lattice geometry, step and queue limits, the small decoding cases of the specification, random windows against the trace rules, window triggers, the global decoder and the accuracy of the block model.
 
 Code coverage
 -------------

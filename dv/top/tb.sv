@@ -17,7 +17,8 @@
 // +stall_window=<n>     now and then hold TREADY low for up to n cycles on the output
 // +paced                one round every 64 cycles on the input
 // +case=<path>          directed case file
-// +variant=<name>       variant of the framing, sequence, backpressure, trailer race and abort tests
+// +variant=<name>       variant of the framing, sequence, backpressure, trailer race, abort,
+//                       reset release and register sampling tests
 // +reset_event=<name>   extract, scan, drain or peel: the phase that reset interrupts, or
 //                       union or seed: the transfer that reset_peel_busy resets on
 // +reset_nth=<n>        which occurrence of that phase (default 1)
@@ -142,7 +143,7 @@ module tb;
   longint      last_progress;
   longint      last_sequence_event;
   longint      reset_release_cycle;
-  bit          power_up;
+  bit          reset_before;
 
   // Clock, counted before each rising edge so every process sees the same cycle number
   initial begin
@@ -157,21 +158,21 @@ module tb;
     end
   end
 
-  // Checks in every cycle
+  // Checks in every cycle. The block registers rst_n once, so it is in reset in the cycles that
+  // follow an edge sampling rst_n low, and the edge that first samples it low is a normal one.
   initial begin
     last_progress = 0;
     last_sequence_event = -1;
-    power_up = 1'b1;
+    reset_before = 1'b1;
     forever begin
       @(posedge clk);
       if (ufd_tb_error_count() > 0) fail("an assertion failed, see the error above");
-      if (!rst_n && !power_up && (s_axis_tready || m_axis_tvalid || pready || irq)) begin
-        fail($sformatf("during reset: s_axis_tready %0d m_axis_tvalid %0d pready %0d irq %0d",
-                       s_axis_tready, m_axis_tvalid, pready, irq));
+      if (!reset_before && (s_axis_tready || m_axis_tvalid || pready || pslverr || irq ||
+                            prdata != '0)) begin
+        fail($sformatf("during reset: s_axis_tready %0d m_axis_tvalid %0d pready %0d pslverr %0d irq %0d prdata %h",
+                       s_axis_tready, m_axis_tvalid, pready, pslverr, irq, prdata));
       end
-      if (!rst_n) power_up = 1'b0;
-      if (rst_n && !pready) fail("PREADY low out of reset");
-      if (rst_n && dut.sequence_event) last_sequence_event = cycle_count;
+      if (reset_before && dut.sequence_event) last_sequence_event = cycle_count;
       if (u_source.last_accept_cycle > last_progress) last_progress = u_source.last_accept_cycle;
       if (u_sink.last_beat_cycle > last_progress) last_progress = u_sink.last_beat_cycle;
       if (rst_n && !u_sink.stall && (u_source.pending.size() > 0 || ufd_model_out_count() > 0) &&
@@ -179,18 +180,32 @@ module tb;
         fail($sformatf("watchdog: no stream progress for %0d cycles with %0d beats to send and %0d expected",
                        watchdog_cycles, u_source.pending.size(), ufd_model_out_count()));
       end
-      if (u_sink.stall || !rst_n) last_progress = cycle_count;
+      if (u_sink.stall || !reset_before) last_progress = cycle_count;
       if (cycle_count > max_cycles) fail($sformatf("run passed +max_cycles=%0d", max_cycles));
+      reset_before = rst_n;
     end
+  end
+
+  // The units see rst_n one edge late, so at the first edge after power-up they still hold
+  // their random contents with their own reset not yet low. Their checkers are held off for
+  // that edge alone.
+  initial begin
+    $assertoff(0, dut);
+    @(posedge clk);
+    #1;
+    $asserton(0, dut);
   end
 
   // Reset, waits and register helpers
 
+  // rst_n low for cycles + 1 edges. The source may still hand over a beat at the first of them,
+  // so its queue is emptied one edge later.
   task automatic apply_reset(int cycles);
     rst_n <= 1'b0;
     @(posedge clk);
+    @(posedge clk);
     u_source.flush();
-    repeat (cycles) @(posedge clk);
+    repeat (cycles - 1) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     reset_release_cycle = cycle_count;
@@ -851,7 +866,9 @@ module tb;
     run_clean_experiments(1, 22, 0.01);
     wait_idle();
 
-    // Every port offers a transfer in the first cycle after reset
+    // Every port offers a transfer from the first cycle with rst_n high. The APB setup phase in
+    // that cycle meets the block in reset and takes one wait state, and the input beat waits
+    // for the cycle after it.
     u_sink.stall_percent = 0;
     u_sink.stall_window = 0;
     rst_n <= 1'b0;
@@ -870,18 +887,172 @@ module tb;
     join_none
     @(posedge clk);
     release_cycle = cycle_count;
-    u_source.offer_in_reset = 1'b0;
     wait_cycles(3);
-    if (u_source.first_accept_cycle != release_cycle) begin
-      fail($sformatf("first input beat taken at cycle %0d, reset ended for cycle %0d",
+    u_source.offer_in_reset = 1'b0;
+    if (u_source.first_accept_cycle != release_cycle + 1) begin
+      fail($sformatf("first input beat taken at cycle %0d, rst_n first sampled high at cycle %0d",
                      u_source.first_accept_cycle, release_cycle));
     end
-    if (!apb_done || apb_cycle != release_cycle + 1 || error || data != ID_VALUE) begin
-      fail($sformatf("APB read of ID in the first cycle after reset: done %0d at %0d, data %h, PSLVERR %0d",
-                     apb_done, apb_cycle, data, error));
+    if (!apb_done || apb_cycle != release_cycle + 2 || u_apb.last_wait_states != 1 || error ||
+        data != ID_VALUE) begin
+      fail($sformatf("APB read of ID from the first cycle with rst_n high: done %0d at %0d, %0d wait states, data %h, PSLVERR %0d",
+                     apb_done, apb_cycle, u_apb.last_wait_states, data, error));
     end
     u_sink.stall_percent = stall_percent;
     u_sink.stall_window = stall_window;
+    finish_test();
+  endtask
+
+  // State that reset must undo, left in the registers before each reset below
+  task automatic dirty_registers(int index);
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    write_cfg('{weight_space: 2'd3, weight_time: 2'd1, weight_bound: 2'd0, predecoder_en: 1'b0});
+    u_apb.write(REG_ERR_ENABLE, 32'hF);
+    noise_rounds(experiment_seed(32'h300 + index), 1, 0.01, 0.01, rows_x, rows_z);
+    u_source.push_round(rows_x[0], rows_z[0], 1'b0, 1'b0, 1'b1, 1'b0);
+    wait_outputs();
+    wait_irq(1'b1, "sequence flag before the reset");
+  endtask
+
+  // rst_n low for low_edges edges from the next one, returning right after the last edge that
+  // samples it low, so the caller's next setup phase is the first cycle with rst_n high
+  task automatic reset_for(int low_edges, output longint high_edge);
+    rst_n <= 1'b0;
+    repeat (low_edges) @(posedge clk);
+    rst_n <= 1'b1;
+    high_edge = cycle_count + 1;
+  endtask
+
+  // The first transfer after reset, in the first or second cycle with rst_n high: an APB access
+  // (read_first, read_second) or an input beat (beat_first, beat_second). Reads complete at the
+  // same edge either way, one after a wait state and one without.
+  task automatic test_reset_release();
+    bit second;
+    bit beats;
+    int runs;
+    second = variant == "read_second" || variant == "beat_second";
+    beats = variant == "beat_first" || variant == "beat_second";
+    if (variant != "read_first" && variant != "read_second" && !beats) begin
+      fail($sformatf("reset release variant '%s'", variant));
+    end
+    check_final_syndrome = 1'b0;
+    runs = beats ? 6 : 8;
+    u_sink.stall_percent = 0;
+    u_sink.stall_window = 0;
+
+    for (int k = 0; k < runs; k++) begin
+      int low_edges;
+      longint high_edge;
+      longint done_edge;
+      logic [31:0] data;
+      bit error;
+      string what;
+      low_edges = 1 + k % 4;
+      what = $sformatf("reset %0d (rst_n low for %0d edges)", k, low_edges);
+      dirty_registers(k);
+      if (k % 2 == 1) run_clean_experiments(1, 12, 0.01);
+      wait_outputs();
+      @(posedge clk);
+
+      if (beats) begin
+        det_row_t rows_x[$];
+        det_row_t rows_z[$];
+        bit offered_early;
+        bit taken_early;
+        noise_rounds(experiment_seed(32'h400 + k), 12, 0.01, 0.01, rows_x, rows_z);
+        u_source.offer_from = cycle_count + longint'(low_edges) + (second ? 2 : 1);
+        push_rows(rows_x, rows_z, 0, 11, 1'b1);
+        reset_for(low_edges, high_edge);
+
+        // Edge H samples rst_n high and ends the first cycle with it high
+        @(posedge clk);
+        if (cycle_count != high_edge) fail("reset release: edge count");
+        offered_early = s_axis_tvalid;
+        taken_early = s_axis_tvalid && s_axis_tready;
+        @(posedge clk);
+        if (second && offered_early) fail($sformatf("%s: beat offered in the first cycle with rst_n high", what));
+        if (!second && !offered_early) fail($sformatf("%s: no beat offered in the first cycle with rst_n high", what));
+        if (taken_early) fail($sformatf("%s: beat taken in the first cycle with rst_n high", what));
+        if (!(s_axis_tvalid && s_axis_tready) || u_source.first_accept_cycle != high_edge + 1) begin
+          fail($sformatf("%s: beat offered from cycle %0d taken at cycle %0d, expected %0d", what,
+                         u_source.offer_from, u_source.first_accept_cycle, high_edge + 1));
+        end
+        u_source.offer_from = -1;
+        wait_outputs();
+        if (trailers[$].status != 32'd12 || trailers[$].records != 12) begin
+          fail($sformatf("%s: experiment after the reset ends with trailer status %h after %0d records",
+                         what, trailers[$].status, trailers[$].records));
+        end
+      end else begin
+        logic [7:0] address;
+        logic [31:0] expected;
+        bit write_first;
+        bit expected_error;
+        write_first = 1'b0;
+        expected_error = 1'b0;
+        case (k)
+          0: begin address = REG_CTRL; expected = CTRL_RESET; end
+          1: begin address = REG_ERR_FLAGS; expected = 32'd0; end
+          2: begin address = REG_ERR_ENABLE; expected = 32'd0; end
+          3: begin address = REG_ROUNDS; expected = 32'd0; end
+          4: begin address = 8'h40; expected = 32'd0; expected_error = 1'b1; end
+          5: begin address = REG_CTRL; expected = 32'h0000_0015; write_first = 1'b1; end
+          6: begin address = REG_STATUS; expected = 32'd0; end
+          default: begin address = REG_ID; expected = ID_VALUE; end
+        endcase
+        reset_for(low_edges, high_edge);
+        if (second) @(posedge clk);
+        u_apb.access_now(write_first, address, expected, 4'hF, data, error);
+        done_edge = cycle_count;
+        if (done_edge != high_edge + 2 || u_apb.last_wait_states != (second ? 0 : 1)) begin
+          fail($sformatf("%s: access to %h with its setup phase in cycle %0d completed at %0d after %0d wait states",
+                         what, address, u_apb.last_setup_cycle, done_edge, u_apb.last_wait_states));
+        end
+        if (error != expected_error || (!write_first && data != expected)) begin
+          fail($sformatf("%s: first access reads %h with PSLVERR %0d, expected %h and %0d", what,
+                         address, data, error, expected, expected_error));
+        end
+        if (write_first) begin
+          expect_reg(REG_CTRL, expected, $sformatf("%s: CTRL written by the first access", what));
+          write_cfg(default_cfg());
+        end
+        check_reset_registers(what);
+      end
+    end
+    u_sink.stall_percent = stall_percent;
+    u_sink.stall_window = stall_window;
+    finish_test();
+  endtask
+
+  // A read whose access phase ends at the first edge that samples rst_n low is taken as normal
+  task automatic test_reset_read_at_edge();
+    logic [31:0] data;
+    bit error;
+    check_final_syndrome = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      cfg_t cfg;
+      cfg = '{weight_space: 2'(k), weight_time: 2'(3 - k), weight_bound: 2'd1, predecoder_en: 1'(k)};
+      write_cfg(cfg);
+      @(posedge clk);
+      fork
+        u_apb.access_now(1'b0, REG_CTRL, 32'd0, 4'd0, data, error);
+        begin
+          @(posedge clk);
+          rst_n <= 1'b0;
+        end
+      join
+      if (error || data != cfg_to_ctrl(cfg) || u_apb.last_wait_states != 0) begin
+        fail($sformatf("read of CTRL ending at the first edge of reset: %h, PSLVERR %0d, %0d wait states, expected %h",
+                       data, error, u_apb.last_wait_states, cfg_to_ctrl(cfg)));
+      end
+      wait_cycles(k);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      check_reset_registers($sformatf("after reset %0d", k));
+    end
+    run_clean_experiments(1, 12, 0.01);
     finish_test();
   endtask
 
@@ -1188,6 +1359,44 @@ module tb;
     finish_test();
   endtask
 
+  // Transfers back to back, each setup phase right after the previous access phase with PSEL
+  // held high. Every cycle is printed, so that a failure shows the handshake.
+  bit tracing;
+
+  task automatic test_regs_back_to_back();
+    logic [31:0] data;
+    bit error;
+    logic [7:0] addresses[6];
+    logic [31:0] expected[6];
+    bit writes[6];
+    check_final_syndrome = 1'b1;
+    addresses = '{REG_ID, REG_CTRL, REG_ERR_ENABLE, REG_ERR_ENABLE, REG_CTRL, 8'h40};
+    writes = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    expected = '{ID_VALUE, CTRL_RESET, 32'h5, 32'h5, 32'h0000_0117, 32'd0};
+    tracing = 1'b1;
+    fork
+      while (tracing) begin
+        @(posedge clk);
+        $display("cycle %0d: psel %0d penable %0d pwrite %0d paddr %h pready %0d pslverr %0d prdata %h",
+                 cycle_count, psel, penable, pwrite, paddr, pready, pslverr, prdata);
+      end
+    join_none
+    @(posedge clk);
+    foreach (addresses[k]) begin
+      u_apb.access_now(writes[k], addresses[k], expected[k], 4'hF, data, error);
+      if (error != (addresses[k] == 8'h40) || (!writes[k] && data != expected[k])) begin
+        fail($sformatf("back-to-back access %0d to %h: data %h PSLVERR %0d, expected %h", k, addresses[k],
+                       data, error, expected[k]));
+      end
+    end
+    wait_cycles(2);
+    tracing = 1'b0;
+    expect_reg(REG_CTRL, 32'h0000_0117, "CTRL after the back-to-back write");
+    apply_model_cfg('{weight_space: 2'd3, weight_time: 2'd1, weight_bound: 2'd1, predecoder_en: 1'b1});
+    run_clean_experiments(1, 12, 0.01);
+    finish_test();
+  endtask
+
   task automatic test_regs_ctrl_midwindow();
     det_row_t rows_x[$];
     det_row_t rows_z[$];
@@ -1223,6 +1432,448 @@ module tb;
       if (dut.u_tb_monitor.windows[k].cfg != second_cfg) begin
         fail($sformatf("window %0d decoded with %s", k, cfg_name(dut.u_tb_monitor.windows[k].cfg)));
       end
+    end
+    finish_test();
+  endtask
+
+  // Register reads placed on the events of their sources. A read returns the value held in its
+  // setup cycle, so an event in the setup or the access cycle is seen only by the next read.
+
+  typedef struct {
+    logic [7:0]  address;
+    longint      setup;
+    logic [31:0] value;
+  } sample_read_t;
+
+  typedef struct {
+    longint cycle;
+    bit     first;
+    bit     last;
+  } sample_store_t;
+
+  // A window cannot be decoded, and its rounds released, within this many cycles of its trigger
+  localparam int RELEASE_MARGIN = 8;
+
+  bit            sample_on;
+  bit            sample_stop;
+  sample_store_t sample_stores[$];
+  longint        sample_triggers[$];
+  longint        sample_handoffs[$];
+  int            sample_latencies[$];
+  longint        sample_overflows[$];
+  longint        sample_framing[$];
+  longint        sample_sequence[$];
+  longint        sample_capacity[$];
+  sample_read_t  sample_log[$];
+  int            setup_hits[string];
+  int            access_hits[string];
+
+  // Event cycles as the registers take them. Overflow and framing events are placed from the
+  // input port, one cycle after their beat. Stores, hand-offs, sequence errors and aborts show at
+  // no port, so they are taken from the round link, the hand-off link, ingest and the scheduler.
+  initial begin
+    bit rst_n_before;
+    int beat_position;
+    bit discarding;
+    longint experiment_round;
+    rst_n_before = 1'b0;
+    sample_on = 1'b0;
+    sample_stop = 1'b0;
+    forever begin
+      bit units_reset;
+      bit framing;
+      @(posedge clk);
+      units_reset = !rst_n_before;
+      rst_n_before = rst_n;
+      if (units_reset) begin
+        beat_position = 0;
+        discarding = 1'b0;
+        experiment_round = 0;
+        continue;
+      end
+
+      // Framing by the rules of the interface specification
+      framing = 1'b0;
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (discarding) begin
+          if (s_axis_tlast) discarding = 1'b0;
+        end else if (s_axis_tlast && beat_position < 3) begin
+          framing = 1'b1;
+          beat_position = 0;
+        end else if (beat_position == 3) begin
+          framing = !s_axis_tlast;
+          discarding = !s_axis_tlast;
+          beat_position = 0;
+        end else begin
+          beat_position++;
+        end
+      end
+
+      // Triggers as in the window monitor
+      if (dut.round_bus.valid && dut.round_bus.ready) begin
+        experiment_round = dut.round_bus.first ? 0 : experiment_round + 1;
+        if (sample_on) begin
+          sample_stores.push_back('{cycle: cycle_count, first: dut.round_bus.first,
+                                    last: dut.round_bus.last});
+          if (dut.round_bus.last || (experiment_round >= 21 && (experiment_round - 21) % 11 == 0)) begin
+            sample_triggers.push_back(cycle_count);
+          end
+        end
+      end
+      if (!sample_on) continue;
+
+      if (framing) sample_framing.push_back(cycle_count + 1);
+      if (s_axis_tvalid && !s_axis_tready) sample_overflows.push_back(cycle_count + 1);
+      if (dut.handoff.valid && dut.handoff.ready) begin
+        if (sample_handoffs.size() >= sample_triggers.size()) fail("window handed off before its trigger round");
+        sample_latencies.push_back(int'(cycle_count - sample_triggers[sample_handoffs.size()]));
+        sample_handoffs.push_back(cycle_count);
+      end
+      if (dut.sequence_event) sample_sequence.push_back(cycle_count);
+      if (dut.ctrl.basis_abort) sample_capacity.push_back(cycle_count);
+    end
+  end
+
+  function automatic void sample_clear();
+    sample_stores.delete();
+    sample_triggers.delete();
+    sample_handoffs.delete();
+    sample_latencies.delete();
+    sample_overflows.delete();
+    sample_framing.delete();
+    sample_sequence.delete();
+    sample_capacity.delete();
+    sample_log.delete();
+  endfunction
+
+  function automatic int events_before(ref longint cycles[$], input longint cycle);
+    int count;
+    count = 0;
+    foreach (cycles[k]) if (cycles[k] < cycle) count++;
+    return count;
+  endfunction
+
+  function automatic int stores_before(longint cycle);
+    int count;
+    count = 0;
+    foreach (sample_stores[k]) if (sample_stores[k].cycle < cycle) count++;
+    return count;
+  endfunction
+
+  // Value held in cycle c, counted from a reset just before the sampling began. LATENCY_LAST
+  // takes a hand-off at its own edge, and WINDOWS and LATENCY_HWM one cycle later. BACKLOG_HWM
+  // takes the backlog one cycle after STATUS shows it.
+  function automatic logic [31:0] sample_value(logic [7:0] address, longint c);
+    logic [31:0] value;
+    value = '0;
+    case (address)
+      REG_STATUS: begin
+        int waiting;
+        bit open;
+        open = 1'b0;
+        foreach (sample_stores[k]) begin
+          if (sample_stores[k].cycle >= c) break;
+          if (sample_stores[k].first) open = 1'b1;
+          if (sample_stores[k].last) open = 1'b0;
+        end
+        waiting = events_before(sample_triggers, c) - events_before(sample_handoffs, c);
+        value = {12'd0, 4'(waiting), 1'b0, 7'(stores_before(c)), 6'd0, open, waiting != 0};
+      end
+      REG_ERR_FLAGS: begin
+        value[FLAG_OVERFLOW] = events_before(sample_overflows, c) != 0;
+        value[FLAG_FRAMING] = events_before(sample_framing, c) != 0;
+        value[FLAG_SEQUENCE] = events_before(sample_sequence, c) != 0;
+        value[FLAG_CAPACITY] = events_before(sample_capacity, c) != 0;
+      end
+      REG_BACKLOG_HWM: value = 32'(stores_before(c - 1));
+      REG_LATENCY_HWM: begin
+        foreach (sample_handoffs[k]) begin
+          if (sample_handoffs[k] < c - 1 && sample_latencies[k] > int'(value)) value = 32'(sample_latencies[k]);
+        end
+      end
+      REG_LATENCY_LAST: begin
+        foreach (sample_handoffs[k]) if (sample_handoffs[k] < c) value = 32'(sample_latencies[k]);
+      end
+      REG_ROUNDS: value = 32'(stores_before(c));
+      REG_WINDOWS: value = 32'(events_before(sample_handoffs, c - 1));
+      REG_OVERFLOWS: value = 32'(events_before(sample_overflows, c));
+      REG_FRAMING_ERRS: value = 32'(events_before(sample_framing, c));
+      REG_SEQUENCE_ERRS: value = 32'(events_before(sample_sequence, c));
+      REG_CAPACITY_ERRS: value = 32'(events_before(sample_capacity, c));
+      default: fail($sformatf("no sampling rule for register %h", address));
+    endcase
+    return value;
+  endfunction
+
+  // The backlog is known only while no window can have released rounds
+  function automatic logic [31:0] sample_mask(logic [7:0] address, longint c);
+    bit released;
+    released = sample_triggers.size() != 0 && c + 2 > sample_triggers[0] + longint'(RELEASE_MARGIN);
+    if (address == REG_STATUS && released) return 32'hFFFF_80FF;
+    if (address == REG_BACKLOG_HWM && released) fail($sformatf("BACKLOG_HWM read in cycle %0d, after the backlog may have dropped", c));
+    return 32'hFFFF_FFFF;
+  endfunction
+
+  function automatic string register_name(logic [7:0] address);
+    case (address)
+      REG_STATUS: return "STATUS";
+      REG_ERR_FLAGS: return "ERR_FLAGS";
+      REG_BACKLOG_HWM: return "BACKLOG_HWM";
+      REG_LATENCY_HWM: return "LATENCY_HWM";
+      REG_LATENCY_LAST: return "LATENCY_LAST";
+      REG_ROUNDS: return "ROUNDS";
+      REG_WINDOWS: return "WINDOWS";
+      REG_OVERFLOWS: return "OVERFLOWS";
+      REG_FRAMING_ERRS: return "FRAMING_ERRS";
+      REG_SEQUENCE_ERRS: return "SEQUENCE_ERRS";
+      REG_CAPACITY_ERRS: return "CAPACITY_ERRS";
+      default: return $sformatf("%h", address);
+    endcase
+  endfunction
+
+  // Fields whose changes are counted on their own
+  function automatic void sample_fields(logic [7:0] address, ref string names[$], ref logic [31:0] masks[$]);
+    names.delete();
+    masks.delete();
+    case (address)
+      REG_STATUS: begin
+        names = '{"STATUS busy", "STATUS open", "STATUS backlog", "STATUS windows"};
+        masks = '{32'h1, 32'h2, 32'h7F00, 32'hF_0000};
+      end
+      REG_ERR_FLAGS: begin
+        names = '{"ERR_FLAGS overflow", "ERR_FLAGS framing", "ERR_FLAGS sequence", "ERR_FLAGS capacity"};
+        masks = '{32'h1, 32'h2, 32'h4, 32'h8};
+      end
+      default: begin
+        names.push_back(register_name(address));
+        masks.push_back(32'hFFFF_FFFF);
+      end
+    endcase
+  endfunction
+
+  // Every read against its setup cycle, and the reads that an event just missed. All reads are
+  // checked before a failure is reported, with the number that returned the value held one
+  // cycle earlier.
+  function automatic void sample_check();
+    int wrong;
+    int one_late;
+    string first_wrong;
+    wrong = 0;
+    one_late = 0;
+    first_wrong = "";
+    foreach (sample_log[k]) begin
+      sample_read_t read;
+      logic [31:0] mask;
+      logic [31:0] expected;
+      string names[$];
+      logic [31:0] masks[$];
+      read = sample_log[k];
+      mask = sample_mask(read.address, read.setup);
+      expected = sample_value(read.address, read.setup);
+      if ((read.value & mask) != (expected & mask)) begin
+        if (wrong == 0) begin
+          first_wrong = $sformatf("%s read with its setup phase in cycle %0d returns %h, expected %h (mask %h); cycles %0d to %0d hold %h %h %h %h",
+                                  register_name(read.address), read.setup, read.value, expected, mask,
+                                  read.setup - 1, read.setup + 2, sample_value(read.address, read.setup - 1),
+                                  expected, sample_value(read.address, read.setup + 1),
+                                  sample_value(read.address, read.setup + 2));
+        end
+        wrong++;
+        if ((read.value & mask) == (sample_value(read.address, read.setup - 1) & mask)) one_late++;
+      end
+      sample_fields(read.address, names, masks);
+      foreach (masks[f]) begin
+        logic [31:0] field;
+        field = masks[f] & mask;
+        if (field == '0) continue;
+        if (!setup_hits.exists(names[f])) begin
+          setup_hits[names[f]] = 0;
+          access_hits[names[f]] = 0;
+        end
+        if ((sample_value(read.address, read.setup + 1) & field) != (expected & field)) setup_hits[names[f]]++;
+        if ((sample_value(read.address, read.setup + 2) & field) !=
+            (sample_value(read.address, read.setup + 1) & field)) access_hits[names[f]]++;
+      end
+    end
+    if (wrong != 0) begin
+      fail($sformatf("%0d of %0d reads wrong, %0d of them with the value held one cycle before the setup phase. First: %s",
+                     wrong, sample_log.size(), one_late, first_wrong));
+    end
+    sample_log.delete();
+  endfunction
+
+  // The first events of the register's sources, each with the reads around it
+  function automatic void sample_report(logic [7:0] address);
+    longint cycles[$];
+    case (address)
+      REG_STATUS, REG_ROUNDS, REG_BACKLOG_HWM: foreach (sample_stores[k]) cycles.push_back(sample_stores[k].cycle);
+      REG_WINDOWS, REG_LATENCY_HWM: foreach (sample_handoffs[k]) cycles.push_back(sample_handoffs[k] + 1);
+      REG_LATENCY_LAST: cycles = sample_handoffs;
+      REG_OVERFLOWS: cycles = sample_overflows;
+      REG_FRAMING_ERRS: cycles = sample_framing;
+      REG_SEQUENCE_ERRS: cycles = sample_sequence;
+      REG_CAPACITY_ERRS: cycles = sample_capacity;
+      default: begin
+        foreach (sample_overflows[k]) if (k == 0) cycles.push_back(sample_overflows[k]);
+        foreach (sample_framing[k]) if (k == 0) cycles.push_back(sample_framing[k]);
+        foreach (sample_sequence[k]) if (k == 0) cycles.push_back(sample_sequence[k]);
+        foreach (sample_capacity[k]) if (k == 0) cycles.push_back(sample_capacity[k]);
+      end
+    endcase
+    foreach (cycles[k]) begin
+      string near;
+      if (k == 4) break;
+      near = "";
+      foreach (sample_log[r]) begin
+        if (sample_log[r].setup >= cycles[k] - 3 && sample_log[r].setup <= cycles[k] + 1) begin
+          near = {near, $sformatf(" %0d", sample_log[r].setup)};
+        end
+      end
+      $display("  event in cycle %0d, reads with their setup phase in cycles%s", cycles[k], near);
+    end
+  endfunction
+
+  // Reads back to back, with one or two idle cycles now and then to move their phase
+  task automatic sample_reads(logic [7:0] address);
+    while (!sample_stop && !(address == REG_BACKLOG_HWM && sample_triggers.size() != 0)) begin
+      logic [31:0] value;
+      bit error;
+      int idle;
+      idle = int'(next_random(stimulus_state) % 5);
+      repeat ((idle < 3) ? 0 : idle - 2) @(posedge clk);
+      u_apb.access_now(1'b0, address, 32'd0, 4'd0, value, error);
+      if (error) fail($sformatf("PSLVERR on a read of %s", register_name(address)));
+      sample_log.push_back('{address: address, setup: u_apb.last_setup_cycle, value: value});
+    end
+  endtask
+
+  task automatic sample_stimulus(int run);
+    det_row_t rows_x[$];
+    det_row_t rows_z[$];
+    longint start;
+    case (variant)
+      "rounds", "backlog", "windows": begin
+        send_noise_experiment(experiment_seed(run), 44, 0.01, 0.01);
+        wait_outputs();
+      end
+      "overflow": begin
+        longint waited;
+        u_sink.stall = 1'b1;
+        for (int e = 0; e < 2; e++) send_noise_experiment(experiment_seed(2 * run + e), 120, 0.01, 0.01);
+        waited = u_source.waiting_cycles;
+        start = cycle_count;
+        while (u_source.waiting_cycles < waited + 200) begin
+          @(posedge clk);
+          if (cycle_count - start > 200_000) fail("s_axis_tready never dropped with the output stalled");
+        end
+        sample_stop = 1'b1;
+        u_sink.stall = 1'b0;
+        wait_outputs();
+      end
+      "framing": begin
+        noise_rounds(experiment_seed(run), 24, 0.01, 0.01, rows_x, rows_z);
+        push_rows(rows_x, rows_z, 0, 3, 1'b1);
+        push_malformed(rows_x[4], rows_z[4], 1, 1'b1, 2'b00);
+        push_rows(rows_x, rows_z, 4, 7, 1'b1);
+        push_malformed(rows_x[8], rows_z[8], 2, 1'b1, 2'b00);
+        push_rows(rows_x, rows_z, 8, 11, 1'b1);
+        push_malformed(rows_x[12], rows_z[12], 3, 1'b1, 2'b00);
+        push_rows(rows_x, rows_z, 12, 15, 1'b1);
+        push_malformed(rows_x[16], rows_z[16], 4, 1'b0, 2'b00);
+        push_rows(rows_x, rows_z, 16, 23, 1'b1);
+        wait_outputs();
+      end
+      "sequence": begin
+        noise_rounds(experiment_seed(run), 12, 0.01, 0.01, rows_x, rows_z);
+        for (int r = 0; r < 6; r++) u_source.push_round(rows_x[r], rows_z[r], 1'b0, r % 3 == 2, 1'b1, 1'b0);
+        push_rows(rows_x, rows_z, 0, 11, 1'b1);
+        wait_outputs();
+      end
+      "capacity": begin
+        send_noise_experiment(experiment_seed(run), 22, 0.12, 0.12);
+        wait_outputs();
+      end
+      default: fail($sformatf("sampling variant '%s'", variant));
+    endcase
+    sample_stop = 1'b1;
+  endtask
+
+  task automatic test_regs_sampling();
+    logic [7:0] registers[$];
+    string goals[$];
+    int runs;
+    check_final_syndrome = variant != "framing" && variant != "sequence";
+    case (variant)
+      "rounds": begin
+        registers = '{REG_ROUNDS, REG_STATUS};
+        goals = '{"ROUNDS", "STATUS busy", "STATUS backlog", "STATUS windows"};
+      end
+      "backlog": begin
+        registers = '{REG_BACKLOG_HWM};
+        goals = '{"BACKLOG_HWM"};
+      end
+      "windows": begin
+        registers = '{REG_WINDOWS, REG_LATENCY_LAST, REG_LATENCY_HWM};
+        goals = '{"WINDOWS", "LATENCY_LAST", "LATENCY_HWM"};
+      end
+      "overflow": begin
+        registers = '{REG_OVERFLOWS, REG_ERR_FLAGS};
+        goals = '{"OVERFLOWS", "ERR_FLAGS overflow"};
+      end
+      "framing": begin
+        registers = '{REG_FRAMING_ERRS, REG_ERR_FLAGS};
+        goals = '{"FRAMING_ERRS", "ERR_FLAGS framing"};
+      end
+      "sequence": begin
+        registers = '{REG_SEQUENCE_ERRS, REG_ERR_FLAGS};
+        goals = '{"SEQUENCE_ERRS", "ERR_FLAGS sequence"};
+      end
+      "capacity": begin
+        registers = '{REG_CAPACITY_ERRS, REG_ERR_FLAGS};
+        goals = '{"CAPACITY_ERRS", "ERR_FLAGS capacity"};
+      end
+      default: fail($sformatf("sampling variant '%s'", variant));
+    endcase
+
+    runs = 0;
+    forever begin
+      bit met;
+      string missing;
+      met = runs >= registers.size();
+      missing = "";
+      foreach (goals[g]) begin
+        if (!setup_hits.exists(goals[g]) || setup_hits[goals[g]] == 0 || access_hits[goals[g]] == 0) begin
+          met = 1'b0;
+          missing = {missing, " ", goals[g]};
+        end
+      end
+      if (met) break;
+      if (runs >= 16 * registers.size()) fail($sformatf("after %0d runs no read met a change of%s in its setup or access cycle", runs, missing));
+
+      // Each run starts from reset, which the expected values count from
+      apply_reset(4);
+      sample_clear();
+      sample_on = 1'b1;
+      sample_stop = 1'b0;
+      @(posedge clk);
+      fork
+        sample_stimulus(runs);
+        sample_reads(registers[runs % registers.size()]);
+      join
+      wait_cycles(4);
+      sample_on = 1'b0;
+      $display("run %0d: %0d reads of %s, %0d rounds stored, %0d windows, %0d overflow, %0d framing, %0d sequence and %0d capacity events",
+               runs, sample_log.size(), register_name(registers[runs % registers.size()]), sample_stores.size(),
+               sample_handoffs.size(), sample_overflows.size(), sample_framing.size(), sample_sequence.size(),
+               sample_capacity.size());
+      sample_report(registers[runs % registers.size()]);
+      sample_check();
+      wait_cycles(300);
+      runs++;
+    end
+    foreach (setup_hits[name]) begin
+      $display("%-20s %4d reads with a change in their setup cycle, %4d in their access cycle", name,
+               setup_hits[name], access_hits[name]);
     end
     finish_test();
   endtask
@@ -1724,13 +2375,18 @@ module tb;
 
   initial begin
     bit overflow_before;
+    bit units_reset;
+    bit rst_n_before;
     probe_on = 1'b0;
     probe_windows = 0;
     probe_phase = PHASE_IDLE;
     overflow_before = 1'b0;
+    rst_n_before = 1'b0;
     forever begin
       @(posedge clk);
-      if (!rst_n || !probe_on) begin
+      units_reset = !rst_n_before;
+      rst_n_before = rst_n;
+      if (units_reset || !probe_on) begin
         probe_phase = PHASE_IDLE;
         overflow_before = 1'b0;
         continue;
@@ -2705,11 +3361,15 @@ module tb;
       "reset_carry": test_reset_carry();
       "reset_stalled": test_reset_stalled();
       "reset_first_cycle": test_reset_first_cycle();
+      "reset_release": test_reset_release();
+      "reset_read_at_edge": test_reset_read_at_edge();
       "regs_map": test_regs_map();
       "regs_status": test_regs_status();
       "regs_irq": test_regs_irq();
       "regs_ctrl_midwindow": test_regs_ctrl_midwindow();
       "regs_same_cycle": test_regs_same_cycle();
+      "regs_sampling": test_regs_sampling();
+      "regs_back_to_back": test_regs_back_to_back();
       "case": test_case();
       "round_wrap": test_round_wrap();
       "latency_wrap": test_latency_wrap();

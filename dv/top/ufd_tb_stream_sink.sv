@@ -17,6 +17,7 @@ module ufd_tb_stream_sink
   int unsigned stall_left;
   bit          stall;
   int unsigned random_state;
+  bit          rst_n_before;
 
   longint      beats;
   longint      records;
@@ -161,9 +162,13 @@ module ufd_tb_stream_sink
     last_beat_cycle = 0;
     clear_experiment();
 
+    rst_n_before = 1'b0;
     forever begin
+      bit units_reset;
       @(posedge clk);
-      if (!rst_n) begin
+      units_reset = !rst_n_before;
+      rst_n_before = rst_n;
+      if (units_reset) begin
         clear_experiment();
       end else if (tvalid && tready) begin
         take_beat();

@@ -16,6 +16,7 @@ module ufd_tb_stream_source
   int unsigned     gap_percent;
   bit              paced;
   bit              offer_in_reset;
+  longint          offer_from;      // first cycle in which a beat may be offered, -1 for any
   int unsigned     random_state;
 
   longint          accepted_beats;
@@ -27,6 +28,7 @@ module ufd_tb_stream_source
 
   longint          next_round_cycle;
   bit              in_reset;
+  bit              rst_n_before;
 
   function automatic void configure(int unsigned stream_seed, int unsigned gap, bit paced_rounds);
     random_state = mix_seed(stream_seed, 1);
@@ -91,6 +93,7 @@ module ufd_tb_stream_source
     gap_percent = 0;
     paced = 1'b0;
     offer_in_reset = 1'b0;
+    offer_from = -1;
     random_state = 32'h1;
     accepted_beats = 0;
     accepted_rounds = 0;
@@ -101,11 +104,16 @@ module ufd_tb_stream_source
     next_round_cycle = 0;
     in_reset = 1'b0;
 
+    rst_n_before = 1'b0;
     forever begin
+      bit units_reset;
       @(posedge clk);
+      units_reset = !rst_n_before;
+      rst_n_before = rst_n;
 
-      // The model is reset in step with the block, at the first edge that samples rst_n low
-      if (!rst_n) begin
+      // The block registers rst_n, so a beat taken at the first edge that samples it low still
+      // counts, and the model is reset with the units one edge later
+      if (units_reset) begin
         if (!in_reset) begin
           ufd_model_reset();
           apply_model_cfg(default_cfg());
@@ -114,7 +122,8 @@ module ufd_tb_stream_source
         end
         in_reset = 1'b1;
         first_accept_cycle = -1;
-        if (offer_in_reset && pending.size() > 0) begin
+        if ((offer_in_reset || (offer_from >= 0 && cycle_count + 1 >= offer_from)) &&
+            pending.size() > 0) begin
           tdata <= pending[0].data;
           tlast <= pending[0].last;
           tuser <= pending[0].user;
@@ -154,6 +163,7 @@ module ufd_tb_stream_source
         bit offer;
         offer = 1'b1;
         if (pending[0].round_start && paced && cycle_count < next_round_cycle) offer = 1'b0;
+        if (offer_from > cycle_count + 1) offer = 1'b0;
         if (offer && !paced && gap_percent > 0 && chance(random_state, gap_percent)) offer = 1'b0;
         if (offer) begin
           if (pending[0].round_start && paced) next_round_cycle = cycle_count + longint'(CYCLES_PER_ROUND);

@@ -42,6 +42,8 @@ module ufd_tb_window_monitor
   longint         window_cycles;
 
   bit             trace_compare;
+  bit             rst_n_before;
+  bit             units_reset;
   frame_t         expected_frame[2];
   flip_row_t      expected_flips[2];
 
@@ -366,9 +368,14 @@ module ufd_tb_window_monitor
     if (!$value$plusargs("trace_compare=%d", trace_compare)) trace_compare = 1'b1;
     clear_all();
 
+    // The units are reset at the edges after those that sample rst_n low, and hold random
+    // contents up to the first edge after power-up
+    rst_n_before = 1'b0;
     forever begin
       @(posedge clk);
-      if (!rst_n) begin
+      units_reset = !rst_n_before;
+      rst_n_before = rst_n;
+      if (units_reset) begin
         clear_all();
         continue;
       end
