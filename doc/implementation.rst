@@ -106,55 +106,48 @@ The report also counts the standard cells of the layout by kind (logic, clock bu
 Layout runs
 -----------
 
-An earlier tree (36,025 cells in ``make synth``) routed cleanly with the platform's wire RC and met setup, but missed hold by 0.205 ns at the slow corner and 0.369 ns at the fast one. The estimates that hold repair works against put the clock tree 0.5 ns later than the extraction did. That run gave the fitted wire RC above and the latency range of ``clk_io``. Runs with the fitted RC were stopped before they finished, and so was one of this tree with a hold margin of 0.30 ns, at its clock tree, to give its cores to the second run below.
-
-Run on this tree
-~~~~~~~~~~~~~~~~
-
-``make pnr`` ran on this RTL with the constraints above, a hold margin of 0.20 ns and no setup margin, with ``NUM_CORES=8`` beside a second layout. The setup and hold columns are the worst over both corners, as the flow reports them per stage. The last row comes from the extracted layout.
+The released tree passed ``make pnr`` in one run of 43 minutes with ``NUM_CORES=8`` on an otherwise idle machine, with the constraints above, a hold margin of 0.20 ns, no setup margin, and the slew and capacitance margins of 30 % and 20 %. The setup and hold columns are the worst over both corners, as the flow reports them per stage. The last row comes from the extracted layout.
 
 ==================  ======  ===========  ========  =======  ==========
 Stage               Cells   Utilisation  Setup ns  Hold ns  Run time s
 ==================  ======  ===========  ========  =======  ==========
-Floorplan           39,339  0.411         4.567    -0.835   44
-Global placement    33,780  0.386         1.328    -0.683   285
-Resizing            33,905  0.387         1.328    -0.683   69
-Clock tree          38,444  0.420         0.093     0.200   132
-Global route        38,504  0.420        -0.033     0.201   1,014
-Final               38,586  0.421        -0.266     0.074   275
+Floorplan           39,600  0.409         6.734    -0.835   13
+Global placement    34,550  0.388         1.716    -0.682   193
+Resizing            34,765  0.390         1.716    -0.682   28
+Clock tree          39,442  0.424         1.208     0.200   60
+Global route        39,559  0.425         0.202     0.200   236
+Final               39,631  0.425         0.371     0.050   137
 ==================  ======  ===========  ========  =======  ==========
 
-The hold repair after the clock tree found 3,759 endpoints short of the margin and added 4,170 delay cells, and the one after global routing added 10 more. Detailed routing took 124 minutes with five rounds of antenna repair, and ended with no DRC and no antenna violation. The whole flow took 2 hours 39 minutes.
+The hold repair after the clock tree found 3,788 endpoints short of the margin and inserted 4,295 delay cells, and the one after global routing found 13 and inserted 20. Detailed routing took 30 minutes and ended with no DRC and no antenna violation.
 
 ==================================  ===========================================
-Figure                              Run on this tree
+Figure                              Released run
 ==================================  ===========================================
-Standard cells                      38,586 (28,880 logic, 369 clock, 4,180
-                                    hold, 104 antenna, 5,053 tie)
-Utilisation                         0.421 (cells alone 0.267 of the rows)
-Setup slack, slow and fast          -0.266 ns, +3.828 ns
-Hold slack, slow and fast           +0.308 ns, +0.074 ns
-Clock insertion, slow               0.815 to 1.115 ns
-Clock insertion, fast               0.399 to 0.554 ns
+Standard cells                      39,631 (29,734 logic, 382 clock, 4,315
+                                    hold, 88 antenna, 5,112 tie)
+Utilisation                         0.425 (cells alone 0.273 of the rows)
+Setup slack, slow and fast          +0.371 ns, +8.183 ns
+Hold slack, slow and fast           +0.322 ns, +0.050 ns
+Worst slew against its limit        0.531 ns of 0.595 ns (slow), 0.231 ns of
+                                    0.380 ns (fast), both at an SRAM data pin
+Transition violations               0 at each corner
+Clock insertion, slow               0.822 to 1.121 ns
+Clock insertion, fast               0.402 to 0.571 ns
 Router DRC and antenna violations   0 and 0
 Unrouted nets                       0
 Ports without both delays           0
 Unconstrained endpoints             0
 ==================================  ===========================================
 
-``make pnr`` failed on two counts. Setup missed at the slow corner on 15 endpoints in two groups. Two are flops of the growth row register (``u_growth.row_q``, down to -0.266 ns), on a path of about 30 levels from the candidate read pointer of the growth issue unit (``u_growth.u_issue.cand_read_ptr_q``), whose weak NOR gates drive routed nets with slews up to 1.6 ns. The other 13 are ``prdata`` outputs (down to -0.160 ns) on the APB read path, which runs from ``psel`` and ``paddr`` straight to ``prdata``. That path takes an input launched at the top of the ``clk_io`` range and an output captured at its bottom for setup, and the reverse for hold, so its hold check wants about 0.8 ns at the fast corner and the delay cells that give it cost about 3 ns at the slow one. The fast corner's earliest clock sink (0.399 ns) also lay below the 0.45 ns bound of ``clk_io``, so the bound taken from the earlier tree did not cover this one. Hold was met at both corners.
+The extracted tree lies inside the range of ``clk_io``, with its earliest fast-corner sink 0.052 ns above the lower bound and its latest slow-corner sink 0.079 ns below the upper one. The global-route estimates were 0.17 ns pessimistic for setup and 0.15 ns optimistic for hold at the fast corner, where three quarters of the hold margin went.
 
-The global-route estimates missed in both directions. They put the clock tree about 0.19 ns later than the extraction at both corners, which cost 0.13 ns of the 0.20 ns hold margin at the fast corner, and they put the growth path 0.23 ns faster than the routed one.
+Thirty endpoints end with less than 1 ns of setup slack at the slow corner, and every one of their worst paths starts at the basis bit of the scheduler's context register (``u_scheduler.ctrl.ctx``). They end at the address, data and enable pins of the forest's vertex table, the forest's path-splitting queue and its write-data register, the enables of the window store macros and the extractor's request register, with the least slack (+0.371 ns) at a vertex-table address pin. The basis is set before ``basis_start`` and held to the end of the basis, but it is timed as a one-cycle path from one flop to logic across the whole die. Copies of the context next to each unit would shorten these paths. Synthesis merges flops with equal inputs, so the copies need a kept module of their own, and that is left for a later change.
 
-Second run
-~~~~~~~~~~
+Earlier runs
+~~~~~~~~~~~~
 
-A second run on this tree added a setup margin of 0.20 ns (``SETUP_SLACK_MARGIN``) to the repairs, aimed at the APB read path. Its global-route repair could not reach the margin and ended at -0.046 ns on the forest's write-hit compare (``u_forest.last_write_hit_q``). It routed every net with no DRC or antenna violation in 38,663 cells, and missed by more than the first run: setup -0.557 ns at the slow corner on eight growth row flops of the same path (the APB read path came to -0.036 ns), hold -0.121 ns at the fast corner on 16 control and address pins of the 64x64 macros, and a fast-corner earliest sink of 0.401 ns. The setup margin therefore does not help, and the first run is the best figure.
-
-What a passing layout needs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Both misses need RTL changes, which a new layout must then confirm. The growth path needs a register stage between the candidate read pointer and the row update. The APB read data must leave the port-to-port route, for example by registering ``prdata`` from the setup phase of the transfer, which the zero-wait-state read of the interface specification allows but which moves the sampling of read-to-clear registers one cycle earlier. The lower bound of ``clk_io`` must follow the tree of the layout that is released (0.399 ns in the run above).
+Four earlier runs routed cleanly but missed. The first, on a tree of 36,025 cells with the platform's wire RC, missed hold and gave the fitted wire RC and the range of ``clk_io``. Two runs of the tree before the reset and the APB response were registered missed setup at the slow corner, the better by 0.266 ns on the growth row register (about 30 levels from the candidate read pointer of the growth issue unit) and on the APB read path from ``psel`` and ``paddr`` to ``prdata``, and the other, with a setup margin of 0.20 ns, by 0.557 ns. The setup margin was dropped after it. The first run of the released RTL met setup (+0.324 ns) and hold (+0.075 ns at the fast corner) but failed the transition check on 56 pins of output port nets, up to 1.315 ns against the 1.0 ns limit. The last slew repair had seen those nets at 1.00 ns with the global-route estimates, and the extraction put them about 30 % higher, which the slew margin now covers.
 
 Gate-level simulation
 ---------------------
@@ -174,6 +167,6 @@ The default experiment is seed 2, six rounds at p = q = 1 %. It has 24 input bea
 Result
 ~~~~~~
 
-The figures below come from the RTL before the reset and the APB response were registered, with the bench and reset check of that RTL, which tied ``rst_n`` alone. ``make gls`` passed on the netlist of ``make synth`` of that RTL (34,288 cells). 1,149 of the 3,533 flops had a constant next state under reset, and all of them held their reset values after reset. Every control output was known in each of the 615 cycles, 15 of 15 output beats matched the model, and every register read matched. It also passed on the earlier tree of the layout runs (36,025 cells, 1,201 of 3,789 flops, 618 cycles). ``make gls_pnr`` passed on the routed netlist of the run on that RTL (38,482 cells, since the flow leaves the 104 antenna diodes out of it), with the same 1,149 reset flops, 615 cycles and 15 of 15 beats. During that layout, the netlists written from its placement, clock-tree and global-route databases passed as well, and so did an experiment of 33 rounds (42 output beats) on the global-route netlist.
+``make gls`` passes on the netlist of ``make synth`` of the released tree (34,490 cells). The reset register is found, and 1,188 of the 3,592 flops have a constant next state under the registered reset. All of them hold their reset values after edge 8 and after edge 9, every control output is known in each of the 615 cycles, 15 of 15 output beats match the model, and every register read matches with the wait states of the specification. ``make gls_pnr`` passes on the routed netlist of the released run (39,543 cells, since the flow leaves the 88 antenna diodes out of it), with the same 1,188 reset flops, 615 cycles and 15 of 15 beats.
 
 An earlier netlist of the scheduler left ``u_scheduler.head_ptr[0]`` unknown after reset in just this way, and ``m_axis_tvalid`` then became unknown in cycle 51. In the RTL the reset branch sets that pointer whatever the other signals are, so the unknown came from the way synthesis built the logic and not from the RTL. The current netlist builds it differently, and no RTL change was made for it. Because the cause lies in how synthesis restructures the logic, it can come back with any netlist, and the reset check above reports it by flop name. We confirmed that by planting exactly that logic on ``u_scheduler.head_ptr[0]`` in a copy of the netlist: the check reported that flop and the run failed, although all 15 output beats of this short experiment still matched.
