@@ -64,41 +64,41 @@ CI runs `bash .ci/run`, which checks its tools, installs missing Debian build pa
 
 ## Results
 
-Every figure below was measured on this RTL. The layout has not passed, so this tree is not released as 1.0.
+This tree is release 1.0. `make pnr` passed on it: every net routed, no router DRC or antenna violation, no negative setup or hold slack and no transition violation at the slow and fast corners, with a minimum and a maximum delay on every port. Every figure below was measured on this tree with the make target in its row. Not run on it: the seed sweeps outside CI that the test plan describes, and the netlist-equivalence and signoff DRC and LVS checks of the PDK, which are no part of `make pnr`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Window latency, 99.9th percentile, p = q = 0.3 %, one round per 64 cycles | 704 cycles at most | 666 cycles (median 254, maximum 886, 100,000 rounds, seed 55) | `make latency` |
 | Cycles with `s_axis_tready` low in that run | 0 | 0 | `make latency` |
 | Logical failure rate against the global decoder, p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 31 against 27 failures, ratio 1.148 (95 % interval of the ratio 0.891 to 1.479) | `make accuracy` |
-| Standard cells, flat | under 35,000 | 34,288 (3,533 flip-flops) | `make synth` |
+| Standard cells, flat | under 35,000 | 34,490 (3,592 flip-flops) | `make synth` |
 | SRAM macro bits | under 65,536 | 61,440 (ten macros) | `make synth` |
-| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +4.47 ns (port to port, `rst_n` to `prdata`), +6.29 ns between flops | `make synth` |
-| Ports without a minimum and a maximum delay, unconstrained endpoints | 0 each | 0 and 0 | `make synth` |
+| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +6.45 ns between flops, +7.21 ns from inputs to flops, +8.89 ns from flops to outputs | `make synth` |
+| Ports without a minimum and a maximum delay, unconstrained endpoints, paths from an input to an output | 0 each | 0, 0 and 0 | `make synth` |
 | Formal proofs | all pass | 6 of 6, unbounded | `make formal` |
-| Line and branch coverage of the RTL | 90 % each, every cover point | 98.2 % lines, 97.1 % branches, 58 of 58 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | 90 % each, every cover point | 98.3 % lines, 97.2 % branches, 58 of 58 cover points hit | `make coverage` |
 | Mutants | 30 killed, at most two waived | 28 of 30 killed, 2 waived with their reason | `make mutants` |
-| Tests | all pass | 183 of 184 pass; the other is the listed known failure below | `make test` |
-| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | not passed. Best of two runs: every net routed with no DRC or antenna violation, and hold was met (+0.308 ns slow, +0.074 ns fast), but setup missed at the slow corner by 0.266 ns (two growth flops and 13 `prdata` outputs), and the fast corner's earliest clock sink (0.399 ns) lay below the 0.45 ns bound of `clk_io`. The layout held 38,586 cells, 4,180 of them hold cells and 5,053 tie cells. | `make pnr` |
-| Gate-level test | passes, control outputs known after reset | passes: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle after reset, and all 1,149 flops that reset sets hold their values | `make gls` |
-| Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (38,482 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,149 flops that reset sets hold their values | `make gls_pnr` |
+| Tests | all pass | 199 of 200 pass; the other is the listed known failure below | `make test` |
+| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | passed in 43 minutes: setup +0.371 ns slow and +8.183 ns fast, hold +0.322 ns slow and +0.050 ns fast, no transition violation against the 1.0 ns limit, clock insertion 0.822 to 1.121 ns slow and 0.402 to 0.571 ns fast (inside the 0.35 to 1.20 ns range of `clk_io`), 0 DRC and 0 antenna violations. The layout holds 39,631 cells, 4,315 of them hold cells and 5,112 tie cells. | `make pnr` |
+| Gate-level test | passes, control outputs known after reset | passes: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle on, the APB reads take the wait states of the specification, and all 1,188 flops that reset sets hold their values | `make gls` |
+| Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (39,543 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,188 flops that reset sets hold their values | `make gls_pnr` |
 
 The latency and accuracy figures were measured on the top-level testbench, which also checks every record and frame against the reference model. `make test` runs both measurements at a smaller size (5,000 rounds and 1,000 experiments).
 
-Cells and flip-flops per unit, from a hierarchical run of the same tree (`make synth SYNTH_HIERARCHICAL=1`, 28,943 cells in all). Without the hierarchy, ABC buffers across unit boundaries, which is most of the difference to the flat total.
+Cells and flip-flops per unit, from a hierarchical run of the same tree (`make synth SYNTH_HIERARCHICAL=1`, 29,270 cells in all). Without the hierarchy, ABC buffers across unit boundaries, which is most of the difference to the flat total.
 
 | Unit | Cells | Flip-flops |
 | --- | --- | --- |
-| growth, with its issue unit | 10,558 | 1,293 |
+| growth, with its issue unit | 10,673 | 1,317 |
 | predecoder | 4,140 | 247 |
-| forest, with its edge decoder | 3,321 | 386 |
+| forest, with its edge decoder | 3,440 | 386 |
 | output unit | 1,971 | 333 |
-| commit | 1,888 | 311 |
-| register block | 1,549 | 232 |
-| peel unit, with its edge decoder | 1,339 | 156 |
+| commit | 1,823 | 311 |
+| register block | 1,682 | 266 |
+| peel unit, with its edge decoder | 1,361 | 156 |
 | ingest | 1,323 | 272 |
 | defect extractor without the predecoder | 1,190 | 145 |
-| scheduler | 961 | 130 |
+| scheduler | 962 | 130 |
 | fusion queue | 474 | 48 |
 | window store | 225 | 15 |
 
@@ -107,11 +107,14 @@ Cells and flip-flops per unit, from a hierarchical run of the same tree (`make s
 | Issue | Reason or state |
 | --- | --- |
 | `top/reset_peel_seed` fails on its own trigger | The test resets the block at a seed that finds the peel unit busy. Seeds are written to the peel unit as they fire, during extraction, when it has no walk to do, so the event never comes and the test's watchdog ends it. It stays in the suite as a listed known failure. `top/reset_peel_union` covers a reset with the peel unit busy. |
-| `make pnr` has not passed, so this tree is not released as 1.0 | The requirements make a passing layout a condition of release. The run on this RTL routed cleanly and met hold at both corners, with the port latency bounded at both corners and a hold margin of 0.20 ns, but missed setup at the slow corner by 0.266 ns. One failing path runs about 30 levels from the growth issue unit's candidate read pointer to the growth row register. The other is the APB read path from `psel` and `paddr` to `prdata`, whose hold cells for the port latency range cost it its setup. The fast corner's clock tree also started 0.05 ns earlier than the lower bound of `clk_io`. A second run with a setup margin of 0.20 ns (the setting of this tree) also routed cleanly but missed further, with setup -0.557 ns on the same growth path and hold -0.121 ns at macro control pins at the fast corner. Both paths need RTL changes and a new layout (Implementation, section What a passing layout needs). |
+| Thirty endpoints keep less than 1 ns of setup slack after routing | In the released layout, 30 endpoints end with +0.371 to +1.0 ns at the slow corner, and every one of their worst paths starts at the basis bit of the scheduler's context register, which is held for a whole basis but timed as a one-cycle path across the die. They end at the forest's vertex-table pins, its path-splitting queue and write-data register, the window store's enables and the extractor's request register. Copies of the context next to each unit would shorten them, but synthesis merges flops with equal inputs, so the copies need a kept module of their own, which this release does not have (Implementation, section Layout runs). |
+| The fast-corner hold slack of the layout is small | Hold is met at +0.050 ns at the fast corner. The global-route estimates that the last hold repair works against were 0.15 ns optimistic there, which took three quarters of the 0.20 ns margin. |
 | Some top-level tests hold only under their listed settings | Seed sweeps outside CI found three tests that fail on their own premise with other settings, while every output beat still matched the model. The race tests calibrate their offsets without input gaps and miss distances of their sweep with `+gap`. `reset_phase` waits for more events than its traffic makes when `reset_nth` is set high. `capacity` below p = 7 % need not abort a basis, which it requires. |
 | The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart (the 95 % interval of the ratio spans about 0.9 to 1.5), and the CI-size run of 1,000 experiments is a weak gate. |
-| The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this tree is 712 cells. |
+| The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this tree is 510 cells. |
 | The step-63 and tree-walk limits are never reached at the top level | Growth always reaches B long before step 63 with weights of 3 at most. Both aborts are tested at unit level (lowered limit in the model, a forced cyclic tree in the peel testbench). |
 | A window that waits 2^20 cycles or more reports its latency modulo 2^20 | The scheduler's cycle stamps are 20 bits wide. Below that the latency registers saturate at 65,535, as the interface specification states. Such a wait needs the output stalled for over 16 ms. |
 | One hazard of the review cases was not reached | In `top/top_layer_match` the last predecoder match is always accepted a cycle before `extract_done`, so a match accepted in the `extract_done` cycle itself never occurred. |
+| Some register sampling tests place their events from internal links | The `regs_sample` tests can place only overflow and framing events from the ports. Stores, hand-offs, sequence errors and aborts are taken from the round link, the hand-off link and two internal event signals, and the backlog is compared only until shortly after the first window's trigger round, because the release of rounds cannot be placed from the ports. |
+| The top-level APB master drives the bus with blocking assignments one time unit after the edge | With nonblocking assignments at the edge, PSEL was seen low in the second setup phase of back-to-back transfers under Verilator. The cause was not found in small examples. The block's side was not affected, and the unit bench and the gate-level bench drive back-to-back transfers without it. |
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
