@@ -35,6 +35,16 @@ module tb;
   localparam logic [7:0] OFF_SEQUENCE_ERRS = 8'h30;
   localparam logic [7:0] OFF_CAPACITY_ERRS = 8'h34;
 
+  // Counter registers in event order
+  localparam logic [7:0] COUNTER_OFFSETS[EVENTS] = '{
+      OFF_ROUNDS,
+      OFF_WINDOWS,
+      OFF_OVERFLOWS,
+      OFF_FRAMING_ERRS,
+      OFF_SEQUENCE_ERRS,
+      OFF_CAPACITY_ERRS
+  };
+
   localparam logic [31:0] ID_VALUE = 32'h5546_0B01;
   localparam logic [31:0] CTRL_RESET = 32'h0000_012A;
   localparam logic [31:0] CTRL_FIELDS = 32'h0000_013F;
@@ -676,16 +686,7 @@ module tb;
   task automatic test_rc_counters();
     logic [31:0] rdata;
     logic        error;
-    logic [ 7:0] offsets[EVENTS];
     background = 1'b0;
-    offsets = '{
-        OFF_ROUNDS,
-        OFF_WINDOWS,
-        OFF_OVERFLOWS,
-        OFF_FRAMING_ERRS,
-        OFF_SEQUENCE_ERRS,
-        OFF_CAPACITY_ERRS
-    };
 
     for (int i = 0; i < EVENTS; i++) begin
       int unsigned count;
@@ -694,15 +695,15 @@ module tb;
         next_cycle();
         events[i] = 1'b1;
       end
-      expect_read(offsets[i], count, "counter");
+      expect_read(COUNTER_OFFSETS[i], count, "counter");
 
       // Any write clears, whatever the data and lanes
-      write(offsets[i], $urandom, 4'h0);
-      expect_read(offsets[i], 32'd0, "counter after a clear");
+      write(COUNTER_OFFSETS[i], $urandom, 4'h0);
+      expect_read(COUNTER_OFFSETS[i], 32'd0, "counter after a clear");
 
       // A clear in the cycle of an event leaves 1
-      apb(1'b1, offsets[i], 32'hFFFF_FFFF, 4'hF, '0, 6'(1 << i), rdata, error);
-      expect_read(offsets[i], 32'd1, "counter cleared in the cycle of an event");
+      apb(1'b1, COUNTER_OFFSETS[i], 32'hFFFF_FFFF, 4'hF, '0, 6'(1 << i), rdata, error);
+      expect_read(COUNTER_OFFSETS[i], 32'd1, "counter cleared in the cycle of an event");
     end
 
     // Wrap from all ones. The counter is forced there because 2^32 events would take too long.
@@ -807,26 +808,17 @@ module tb;
   // read. STATUS and LATENCY_LAST show their inputs as they are in the setup cycle.
   task automatic test_read_timing();
     logic [31:0] rdata;
-    logic [ 7:0] offsets[EVENTS];
     background = 1'b0;
-    offsets = '{
-        OFF_ROUNDS,
-        OFF_WINDOWS,
-        OFF_OVERFLOWS,
-        OFF_FRAMING_ERRS,
-        OFF_SEQUENCE_ERRS,
-        OFF_CAPACITY_ERRS
-    };
 
     // Counters
     for (int i = 0; i < EVENTS; i++) begin
-      write(offsets[i], 32'd0, 4'hF);
-      read_with_change(offsets[i], 1'b0, pulse_of(EVENTS'(1 << i)), rdata);
-      check_value(rdata, 32'd0, offsets[i], "counter step in the setup cycle");
-      expect_read(offsets[i], 32'd1, "counter after a step in the setup cycle");
-      read_with_change(offsets[i], 1'b1, pulse_of(EVENTS'(1 << i)), rdata);
-      check_value(rdata, 32'd1, offsets[i], "counter step in the access cycle");
-      expect_read(offsets[i], 32'd2, "counter after a step in the access cycle");
+      write(COUNTER_OFFSETS[i], 32'd0, 4'hF);
+      read_with_change(COUNTER_OFFSETS[i], 1'b0, pulse_of(EVENTS'(1 << i)), rdata);
+      check_value(rdata, 32'd0, COUNTER_OFFSETS[i], "counter step in the setup cycle");
+      expect_read(COUNTER_OFFSETS[i], 32'd1, "counter after a step in the setup cycle");
+      read_with_change(COUNTER_OFFSETS[i], 1'b1, pulse_of(EVENTS'(1 << i)), rdata);
+      check_value(rdata, 32'd1, COUNTER_OFFSETS[i], "counter step in the access cycle");
+      expect_read(COUNTER_OFFSETS[i], 32'd2, "counter after a step in the access cycle");
     end
 
     // Error flags
@@ -954,17 +946,8 @@ module tb;
   task automatic test_back_to_back();
     logic [31:0] rdata;
     logic        error;
-    logic [ 7:0] offsets[EVENTS];
     int unsigned start;
     background = 1'b0;
-    offsets = '{
-        OFF_ROUNDS,
-        OFF_WINDOWS,
-        OFF_OVERFLOWS,
-        OFF_FRAMING_ERRS,
-        OFF_SEQUENCE_ERRS,
-        OFF_CAPACITY_ERRS
-    };
 
     // Clear of an RC register, then its read
     for (int i = 0; i < EVENTS; i++) begin
@@ -973,14 +956,14 @@ module tb;
         events[i] = 1'b1;
       end
       start = cycle;
-      write(offsets[i], $urandom, 4'($urandom));
-      expect_read(offsets[i], 32'd0, "counter read straight after its clear");
-      apb(1'b1, offsets[i], $urandom, 4'($urandom), '0, EVENTS'(1 << i), rdata, error);
-      expect_read(offsets[i], 32'd1, "counter read straight after a clear with an event");
-      write(offsets[i], $urandom, 4'($urandom));
-      apb(1'b0, offsets[i], $urandom, 4'($urandom), EVENTS'(1 << i), '0, rdata, error);
-      check_value(rdata, 32'd0, offsets[i], "counter event in the setup cycle after a clear");
-      expect_read(offsets[i], 32'd1, "counter after that event");
+      write(COUNTER_OFFSETS[i], $urandom, 4'($urandom));
+      expect_read(COUNTER_OFFSETS[i], 32'd0, "counter read straight after its clear");
+      apb(1'b1, COUNTER_OFFSETS[i], $urandom, 4'($urandom), '0, EVENTS'(1 << i), rdata, error);
+      expect_read(COUNTER_OFFSETS[i], 32'd1, "counter read straight after a clear with an event");
+      write(COUNTER_OFFSETS[i], $urandom, 4'($urandom));
+      apb(1'b0, COUNTER_OFFSETS[i], $urandom, 4'($urandom), EVENTS'(1 << i), '0, rdata, error);
+      check_value(rdata, 32'd0, COUNTER_OFFSETS[i], "counter event in the setup cycle after a clear");
+      expect_read(COUNTER_OFFSETS[i], 32'd1, "counter after that event");
       if (cycle - start != 14) fail($sformatf("%0d cycles for seven transfers", cycle - start));
     end
 
