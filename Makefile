@@ -7,6 +7,8 @@ YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
 RTL_F       := rtl/ufd.f
 SVA_F       := rtl/ufd_sva.f
+RDO_RTL_F   := rtl/ufd_rdo.f
+RDO_SVA_F   := rtl/ufd_rdo_sva.f
 CC          ?= gcc
 CFLAGS_C    := -O2 -std=c11 -Wall -Wextra -Werror -Idv/model
 MODEL_C     := $(wildcard dv/model/*.c)
@@ -28,10 +30,17 @@ lint:
 	$(VERILATOR) --lint-only -Wall --top-module ufd_top -f $(RTL_F) -f $(SVA_F)
 	$(SLANG) --top ufd_top -f $(RTL_F) -Weverything -Werror $(SLANG_WAIVERS)
 	$(SLANG) --top ufd_top -f $(RTL_F) -f $(SVA_F) -Weverything -Werror $(SLANG_WAIVERS)
+	$(VERILATOR) --lint-only -Wall --top-module ufd_rdo_top -f $(RDO_RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module ufd_rdo_top -f $(RDO_RTL_F) -f $(RDO_SVA_F)
+	$(SLANG) --top ufd_rdo_top -f $(RDO_RTL_F) -Weverything -Werror $(SLANG_WAIVERS)
+	$(SLANG) --top ufd_rdo_top -f $(RDO_RTL_F) -f $(RDO_SVA_F) -Weverything -Werror $(SLANG_WAIVERS)
 
 elab:
 	mkdir -p $(BUILD)/elab
-	PDK_ROOT=$(PDK_ROOT) $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	PDK_ROOT=$(PDK_ROOT) ELAB_LIST=$(RTL_F) ELAB_TOP=ufd_top \
+	  $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	PDK_ROOT=$(PDK_ROOT) ELAB_LIST=$(RDO_RTL_F) ELAB_TOP=ufd_rdo_top \
+	  $(YOSYS) -q -l $(BUILD)/elab/yosys_rdo.log -c syn/elab.tcl
 
 test:
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS)

@@ -6,8 +6,12 @@ foreach macro {RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist
   yosys read_liberty -lib $sram_dir/${macro}_typ_1p20V_25C.lib
 }
 
-yosys read_slang -f rtl/ufd.f --top ufd_top
-yosys hierarchy -check -top ufd_top
+# One block per run: its file list and top come from the environment
+set file_list $::env(ELAB_LIST)
+set top $::env(ELAB_TOP)
+
+yosys read_slang -f $file_list --top $top
+yosys hierarchy -check -top $top
 yosys proc
 yosys flatten
 yosys opt_clean
