@@ -118,9 +118,28 @@ synth:
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) synth \
 	  > $(abspath $(SYNTH_DIR)/flow.log) 2>&1 || { tail -30 $(abspath $(SYNTH_DIR)/flow.log); exit 1; }
 	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(SYNTH_OUT)/1_2_yosys.v UFD_SRAM_SLOW_LIBS="$(SRAM_SLOW)" \
+	  UFD_TOP=ufd_top UFD_SDC=$(CURDIR)/syn/constraint.sdc UFD_CLOCK_PORTS=clk \
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.rpt 2>&1
 	python3 syn/synth_report.py --stat $(SYNTH_DIR)/reports/ihp-sg13g2/ufd/base/synth_stat.txt \
 	  --timing $(SYNTH_DIR)/timing.rpt
+
+# Synthesis and slow-corner timing of the readout block, with its own config and constraints
+RDO_SYNTH_DIR := $(BUILD)/readout_synth
+RDO_SYNTH_OUT := $(RDO_SYNTH_DIR)/results/ihp-sg13g2/ufd_rdo/base
+RDO_SRAM_SLOW := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/,$(addsuffix _slow_1p08V_125C.lib,\
+                 RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x16_c2_bm_bist))
+
+.PHONY: readout_synth
+readout_synth:
+	mkdir -p $(RDO_SYNTH_DIR)
+	cd $(RDO_SYNTH_DIR) && TMPDIR=/tmp TERM=xterm UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/readout/config.mk NUM_CORES=$(JOBS) synth \
+	  > $(abspath $(RDO_SYNTH_DIR)/flow.log) 2>&1 || { tail -30 $(abspath $(RDO_SYNTH_DIR)/flow.log); exit 1; }
+	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(RDO_SYNTH_OUT)/1_2_yosys.v UFD_SRAM_SLOW_LIBS="$(RDO_SRAM_SLOW)" \
+	  UFD_TOP=ufd_rdo_top UFD_SDC=$(CURDIR)/syn/readout/constraint.sdc UFD_CLOCK_PORTS="clk fe_clk" \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(RDO_SYNTH_DIR)/timing.rpt 2>&1
+	python3 syn/synth_report.py --top ufd_rdo_top --clocks "64 and 125 MHz" \
+	  --stat $(RDO_SYNTH_DIR)/reports/ihp-sg13g2/ufd_rdo/base/synth_stat.txt --timing $(RDO_SYNTH_DIR)/timing.rpt
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree
 mutants:

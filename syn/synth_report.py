@@ -4,8 +4,8 @@ import argparse
 import re
 import sys
 
-CELL_LIMIT = 35000
-SRAM_BIT_LIMIT = 65536
+# Limits per block, from the requirements of each
+LIMITS = {"ufd_top": (35000, 65536), "ufd_rdo_top": (25000, 49152)}
 
 CELLS_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+cells\s*$", re.MULTILINE)
 MACRO_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+RM_IHPSG13_1P_(\d+)x(\d+)_\S+\s*$", re.MULTILINE)
@@ -29,14 +29,14 @@ def count(pattern, body):
     return sum(int(match.group(1)) for match in pattern.finditer(body))
 
 
-def whole_design(stat):
+def whole_design(stat, top):
     """Returns the body that counts every cell of the design, flat or hierarchical."""
     found = dict(sections(stat))
     if "design hierarchy" in found:
         return "design hierarchy", found["design hierarchy"]
-    if "ufd_top" in found:
-        return "ufd_top", found["ufd_top"]
-    sys.exit("synthesis statistics have neither a ufd_top nor a design hierarchy section")
+    if top in found:
+        return top, found[top]
+    sys.exit(f"synthesis statistics have neither a {top} nor a design hierarchy section")
 
 
 def check_cell_types(source, body, total):
@@ -57,11 +57,11 @@ def check_cell_types(source, body, total):
                  f"not the {total.group(1)} cells it states")
 
 
-def unit_table(stat):
+def unit_table(stat, top):
     """Per-module local cells and flip-flops of a hierarchical run."""
     rows = []
     for name, body in sections(stat):
-        if name in ("design hierarchy", "ufd_top"):
+        if name in ("design hierarchy", top):
             continue
         total = CELLS_LINE.search(body)
         if not total:
@@ -96,11 +96,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stat", required=True)
     parser.add_argument("--timing", required=True)
+    parser.add_argument("--top", default="ufd_top", choices=sorted(LIMITS))
+    parser.add_argument("--clocks", default="64 MHz", help="clock frequencies, for the report")
     options = parser.parse_args()
+    cell_limit, sram_bit_limit = LIMITS[options.top]
 
     with open(options.stat, encoding="utf-8") as handle:
         stat = handle.read()
-    source, body = whole_design(stat)
+    source, body = whole_design(stat, options.top)
     total = CELLS_LINE.search(body)
     if not total:
         sys.exit(f"synthesis statistics have no cell count in the {source} section")
@@ -142,13 +145,13 @@ def main():
 
     if source == "design hierarchy":
         print(f"{'module instance':<48} {'cells':>7} {'flops':>6}")
-        for name, unit_cells, unit_flops in unit_table(stat):
+        for name, unit_cells, unit_flops in unit_table(stat, options.top):
             print(f"{name:<48} {unit_cells:>7} {unit_flops:>6}")
-    print(f"standard cells        {cells:>8}   limit {CELL_LIMIT}   ({source} section)")
+    print(f"standard cells        {cells:>8}   limit {cell_limit}   ({source} section)")
     print(f"flip-flops            {flops:>8}")
     print(f"SRAM macros           {macro_count:>8}")
-    print(f"SRAM bits             {sram_bits:>8}   limit {SRAM_BIT_LIMIT}")
-    print(f"setup slack (slow)    {float(setup.group(1)):>8.3f} ns at 64 MHz, ideal clock, no wires")
+    print(f"SRAM bits             {sram_bits:>8}   limit {sram_bit_limit}")
+    print(f"setup slack (slow)    {float(setup.group(1)):>8.3f} ns at {options.clocks}, ideal clock, no wires")
     print(f"hold slack (slow)     {float(hold.group(1)):>8.3f} ns before clock-tree synthesis")
     for kind, slack in slack_by_kind.items():
         print(f"  {kind:<20}{slack:>8.3f} ns")
@@ -163,7 +166,7 @@ def main():
         if through_logic:
             print("input-to-output paths MISSED")
         sys.exit(1 if through_logic else 0)
-    failed = (through_logic or cells >= CELL_LIMIT or sram_bits >= SRAM_BIT_LIMIT or float(setup.group(1)) < 0
+    failed = (through_logic or cells >= cell_limit or sram_bits >= sram_bit_limit or float(setup.group(1)) < 0
               or missing_ports != 0 or unconstrained_endpoints != 0)
     print("synthesis limits " + ("MISSED" if failed else "met"))
     sys.exit(1 if failed else 0)

@@ -5,10 +5,13 @@ foreach lib $libs {
   read_liberty $lib
 }
 read_verilog $::env(UFD_NETLIST)
-link_design ufd_top
-read_sdc $::env(UFD_ROOT)/syn/constraint.sdc
+link_design $::env(UFD_TOP)
+read_sdc $::env(UFD_SDC)
 
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set data_inputs [all_inputs]
+foreach clock_port $::env(UFD_CLOCK_PORTS) {
+  set data_inputs [delete_from_list $data_inputs [get_ports $clock_port]]
+}
 
 report_checks -path_delay max -group_path_count 10 -digits 3
 report_checks -path_delay min -group_path_count 3 -digits 3
