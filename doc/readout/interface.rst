@@ -138,7 +138,7 @@ Each readout becomes exactly one round on ``round_axis``, in readout order, in t
 Outcomes and stabilizers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The outcome ``o`` of a result is 1 for state 1, 0 for state 0, and CTRL.LEAK_VALUE for state 2. Each experiment has a reset mode. In reset mode 0 (measure qubits are reset after each readout) the stabilizer outcome of measure qubit ``m`` in readout ``r`` is ``S(r) = o(r)``. In reset mode 1 (no reset) it is ``S(r) = o(r) xor o(r-1)``. The first readout of an experiment takes ``o(-1) = 0`` and ``S(-1) = 0``.
+The outcome ``o`` of a result is 1 for state 1, 0 for state 0, and CTRL.LEAK_VALUE for state 2. CTRL.LEAK_VALUE is sampled per group, as CTRL is for feedback, so a write during a readout takes effect from some group on. Each experiment has a reset mode. In reset mode 0 (measure qubits are reset after each readout) the stabilizer outcome of measure qubit ``m`` in readout ``r`` is ``S(r) = o(r)``. In reset mode 1 (no reset) it is ``S(r) = o(r) xor o(r-1)``. The first readout of an experiment takes ``o(-1) = 0`` and ``S(-1) = 0``.
 
 A missing measure qubit (one that did not arrive in a damaged readout) repeats its stabilizer, ``S(r) = S(r-1)``. In reset mode 1 its stored outcome becomes ``o(r-1) xor S(r-1)``, so that later readouts stay right. In reset mode 0 the stored outcome is not used.
 
@@ -199,7 +199,7 @@ logical_ok              1 only when an entry was there, it had a raw parity, its
 logical_experiment      count of logical results sent since reset, from 0, wrapping
 ======================  ==============================================================
 
-A trailer with no entry waiting, or with a round count that differs from its entry's, is a pairing error. Without an entry, basis and raw parity are 0. Any record or trailer error bit sets the decoder flag.
+A trailer with no entry waiting, or with a round count that differs from its entry's, is a pairing error. Without an entry, basis and raw parity are 0, so the outcome is the X flip parity. Any record or trailer error bit sets the decoder flag.
 
 Registers
 ---------
