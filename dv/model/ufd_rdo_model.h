@@ -28,7 +28,9 @@ extern "C" {
 #define RDO_REG_PAIRING_ERRS 0x5C
 #define RDO_REG_LOGICAL_RESULTS 0x64
 
-/* Signal generator: per-qubit state centres with Gaussian spread, and a matching calibration */
+/* Signal generator: per-qubit state centres with Gaussian spread, and a matching calibration.
+   The spread is sigma per axis over half the distance between the 0 and 1 centres, which is the
+   distance from each centre to the f0 line, so 0.3 misreads about 0.04 % and 1.0 about 16 %. */
 void rdo_gen_init(int seed, double spread, double leak_probability);
 /* Calibration words of one entry derived from the centres: words[0..3] as in CAL_DATA */
 void rdo_gen_cal_entry(int kind, int qubit, uint32_t *words);
@@ -38,7 +40,8 @@ int rdo_gen_state(void);
 void rdo_gen_result(int kind, int qubit, int state, int *i, int *q);
 
 /* Core reset: experiment, pairing, counters, flags and configuration to their reset values.
-   The calibration table is memory and keeps its contents. */
+   Expected outputs not yet popped and a readout in progress are dropped. The calibration table
+   is memory and keeps its contents. */
 void rdo_model_reset(void);
 
 /* Register writes mirrored from the bus, with the value as stored (after byte lanes) */
@@ -50,7 +53,7 @@ void rdo_model_set_codewords(uint32_t value);
 void rdo_model_clear_flags(uint32_t mask);
 void rdo_model_clear_counter(int offset);
 
-/* Discriminator, bit exact: the state of a result with the current table */
+/* Discriminator, bit exact: the state of a result with the current table, -1 without an entry */
 int rdo_model_state(int kind, int qubit, int i, int q);
 
 /* Readouts as the core receives them. Results arrive in qubit order from qubit 0; a readout
@@ -69,7 +72,8 @@ int rdo_model_logical_pop(int *outcome, int *raw, int *basis, int *ok, int *expe
 /* Decoder output beats as the block accepts them */
 void rdo_model_decoder_beat(uint32_t data, int user, int last);
 
-/* Register values that the model tracks: FLAGS, LOGICAL and the counters */
+/* Register values that the model tracks: FLAGS, LOGICAL and the counters. STALL_CYCLES depends
+   on timing, which the model does not have, so it reads 0. */
 uint32_t rdo_model_register(int offset);
 
 /* Self-tests of the model by name; prints each failure and returns their count */

@@ -1,0 +1,1 @@
+dv/unit/rdo_model/tb.sv
