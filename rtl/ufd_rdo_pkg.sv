@@ -218,12 +218,13 @@ package ufd_rdo_pkg;
   // Codeword of a kind and state, from the CODEWORDS register layout
   function automatic codeword_t codeword_of(logic [2*STATES-1:0][CODEWORD_W-1:0] codewords,
                                             kind_e kind, state_e state);
-    return codewords[(kind==KIND_DATA?STATES : 0)+int'(state)];
+    return codewords[(kind==KIND_DATA?STATES : 0)+32'(state)];
   endfunction
 
   // Outcome of a state; a leaked qubit reads as the configured value
   function automatic logic outcome_of(state_e state, logic leak_value);
     case (state)
+      STATE_0:      return 1'b0;
       STATE_1:      return 1'b1;
       STATE_LEAKED: return leak_value;
       default:      return 1'b0;
