@@ -30,8 +30,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall --top-module ufd_top -f $(RTL_F) -f $(SVA_F)
 	$(SLANG) --top ufd_top -f $(RTL_F) -Weverything -Werror $(SLANG_WAIVERS)
 	$(SLANG) --top ufd_top -f $(RTL_F) -f $(SVA_F) -Weverything -Werror $(SLANG_WAIVERS)
-	$(VERILATOR) --lint-only -Wall --top-module ufd_rdo_top -f $(RDO_RTL_F)
-	$(VERILATOR) --lint-only -Wall --top-module ufd_rdo_top -f $(RDO_RTL_F) -f $(RDO_SVA_F)
+	$(VERILATOR) --lint-only -Wall --top-module ufd_rdo_top rtl/ufd_rdo.vlt -f $(RDO_RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module ufd_rdo_top rtl/ufd_rdo.vlt -f $(RDO_RTL_F) -f $(RDO_SVA_F)
 	$(SLANG) --top ufd_rdo_top -f $(RDO_RTL_F) -Weverything -Werror $(SLANG_WAIVERS)
 	$(SLANG) --top ufd_rdo_top -f $(RDO_RTL_F) -f $(RDO_SVA_F) -Weverything -Werror $(SLANG_WAIVERS)
 

@@ -9,8 +9,11 @@ package ufd_rdo_pkg;
   localparam int unsigned QUBIT_W = 7;
   localparam int unsigned GROUP_W = 5;
   localparam int unsigned LANE_W = 2;
+  // Group counts serve the checkers and testbenches
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned MEASURE_GROUPS = 30;
   localparam int unsigned DATA_GROUPS = 31;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned MEASURE_BEATS = 60;
   localparam int unsigned DATA_BEATS = 61;
   localparam int unsigned BEAT_W = 6;
@@ -30,7 +33,9 @@ package ufd_rdo_pkg;
   localparam int unsigned ROUND_BEATS = 4;
   localparam int unsigned ROUND_USER_W = 2;
   localparam int unsigned ROUND_W = 16;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned TRAILER_BEATS = 9;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned RECORD_FLIP_X = 16;
   localparam int unsigned RECORD_FLIP_Z = 17;
   localparam int unsigned RECORD_ERROR = 18;
@@ -56,7 +61,6 @@ package ufd_rdo_pkg;
 
   // Buffers
   localparam int unsigned CDC_DEPTH = 8;
-  localparam int unsigned CDC_PTR_W = 4;
   localparam int unsigned ROUND_BUFFER_DEPTH = 2;
   localparam int unsigned PAIR_DEPTH = 16;
   localparam int unsigned PAIR_LEVEL_W = 5;
