@@ -248,12 +248,12 @@ Calibration access
 
 CAL_DATA reads or writes word CAL_ADDR.word of the entry of CAL_ADDR.kind and CAL_ADDR.qubit. A write stores the word under its PSTRB lanes and the word's writable bits. An entry outside the table (kind measure with qubit 120 or more, or kind data with qubit 121 or more) answers with PSLVERR and no wait state, reads 0 and changes nothing.
 
-A lookup has priority on its bank. A table access waits with PREADY low until a cycle in which the discriminator issues no lookup, and after 16 cycles of waiting the discriminator holds its next lookup for one cycle to let it through. A CAL_DATA access therefore completes with at most 20 wait states, and with at most 3 when no readout is in the core.
+A lookup has priority on its bank. A table access waits with PREADY low until a cycle in which its bank has no lookup, and after 16 cycles of waiting the discriminator holds its next lookup for one cycle to let it through. A CAL_DATA access completes with 2 wait states when its bank is free in the setup cycle and with at most 18 in any case.
 
 Shot log
 ~~~~~~~~
 
-While SHOT_CTRL.ENABLE is set and fewer than 256 entries are logged, every result of qubit SHOT_CTRL.qubit in a readout of kind SHOT_CTRL.kind is logged with its I, Q and state, in order. A write of SHOT_CTRL with ENABLE set clears the log and starts it again with the written qubit and kind, and a write with ENABLE clear stops it. SHOT_IQ and SHOT_STATE read entry SHOT_ADDR with at most 3 wait states. Entries at or above the logged count read as unspecified values. A result that meets a SHOT_CTRL write in the same cycle is logged under the old setting.
+While SHOT_CTRL.ENABLE is set and fewer than 256 entries are logged, every result of qubit SHOT_CTRL.qubit in a readout of kind SHOT_CTRL.kind is logged with its I, Q and state, in order. A write of SHOT_CTRL with ENABLE set clears the log and starts it again with the written qubit and kind, and a write with ENABLE clear stops it. SHOT_IQ and SHOT_STATE read entry SHOT_ADDR with 1 wait state, plus one for each log write that takes the memories first. Entries at or above the logged count read as unspecified values. A result that meets a SHOT_CTRL write in the same cycle is logged under the old setting.
 
 Errors
 ------
