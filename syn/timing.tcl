@@ -20,6 +20,18 @@ report_checks -path_delay min -group_path_count 3 -digits 3
 report_checks -path_delay min_max -from $data_inputs -to [all_registers] -digits 3
 report_checks -path_delay min_max -from [all_registers] -to [all_outputs] -digits 3
 
+# With two clocks a query can return one path per clock group, so we take the worst of them
+proc worst_slack_of {path_ends} {
+  set worst {}
+  foreach path_end $path_ends {
+    set slack [$path_end slack]
+    if {$worst eq {} || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
 # Worst setup slack by kind of path
 set flops {}
 foreach register [all_registers -cells] {
@@ -29,9 +41,9 @@ foreach register [all_registers -cells] {
 }
 foreach {kind from to} [list "flop to flop" $flops $flops "input to register" $data_inputs [all_registers] \
                           "register to output" [all_registers] [all_outputs]] {
-  set path_end [find_timing_paths -from $from -to $to -path_delay max]
-  if {$path_end ne {}} {
-    puts [format "setup slack %s %.3f" $kind [expr {[$path_end slack] * 1e9}]]
+  set slack [worst_slack_of [find_timing_paths -from $from -to $to -path_delay max]]
+  if {$slack ne {}} {
+    puts [format "setup slack %s %.3f" $kind [expr {$slack * 1e9}]]
   }
 }
 
@@ -43,10 +55,10 @@ set reached [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay 
 foreach path_end $reached {
   set output [$path_end pin]
   foreach input $data_inputs {
-    set path_end [find_timing_paths -from $input -to $output -path_delay max]
-    if {$path_end ne {}} {
+    set slack [worst_slack_of [find_timing_paths -from $input -to $output -path_delay max]]
+    if {$slack ne {}} {
       puts [format "port path from %s to %s slack %.3f" [get_full_name $input] [get_full_name $output] \
-        [expr {[$path_end slack] * 1e9}]]
+        [expr {$slack * 1e9}]]
       incr port_paths
     }
   }
