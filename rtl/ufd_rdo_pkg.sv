@@ -157,6 +157,7 @@ package ufd_rdo_pkg;
 
   // Configuration held by the register block
   typedef struct packed {
+    logic                                decoder_enable;
     logic                                feedback_enable;
     logic                                leak_value;
     basis_e                              next_basis;

@@ -70,13 +70,24 @@ module ufd_rdo_top
   ufd_rdo_event_if events ();
 
   // Resets, registered once in their own domain
-  logic fe_reset_n_q;
-  logic reset_n_q;
+  logic                  fe_reset_n_q;
+  logic                  reset_n_q;
 
-  logic fe_flushing;
-  logic core_flushing;
-  logic core_cut;
-  cfg_t cfg;
+  // Unit outputs that the reset registers gate
+  logic                  rx_tready;
+  logic                  round_tvalid;
+  logic                  decoder_tready;
+  logic                  unit_feedback_valid;
+  logic                  unit_logical_valid;
+  logic [APB_DATA_W-1:0] unit_prdata;
+  logic                  unit_pready;
+  logic                  unit_pslverr;
+  logic                  unit_irq;
+
+  logic                  fe_flushing;
+  logic                  core_flushing;
+  logic                  core_cut;
+  cfg_t                  cfg;
 
   // Each reset comes from a flop of its own clock domain. We register it once more so that no
   // input reaches an output through logic alone, and dec_rst_n is this register itself.
@@ -90,13 +101,26 @@ module ufd_rdo_top
 
   assign dec_rst_n = reset_n_q;
 
+  // The units reset one edge after their reset register falls. Gating their handshakes with the
+  // register itself quiets every port from the edge that first samples the reset low, so no
+  // transfer completes into logic that is about to be reset. Both terms are flops.
+  assign result_axis_tready = rx_tready && fe_reset_n_q;
+  assign round_axis_tvalid = round_tvalid && reset_n_q;
+  assign decoder_axis_tready = decoder_tready && reset_n_q;
+  assign feedback_valid = unit_feedback_valid && reset_n_q;
+  assign logical_valid = unit_logical_valid && reset_n_q;
+  assign prdata = reset_n_q ? unit_prdata : '0;
+  assign pready = unit_pready && reset_n_q;
+  assign pslverr = unit_pslverr && reset_n_q;
+  assign irq = unit_irq && reset_n_q;
+
   // Front end
   ufd_rdo_rx u_rx (
       .clk          (fe_clk),
       .rst_n        (fe_reset_n_q),
       .s_axis_tdata (result_axis_tdata),
       .s_axis_tvalid(result_axis_tvalid),
-      .s_axis_tready(result_axis_tready),
+      .s_axis_tready(rx_tready),
       .s_axis_tlast (result_axis_tlast),
       .s_axis_tuser (result_axis_tuser),
       .flushing     (fe_flushing),
@@ -141,7 +165,7 @@ module ufd_rdo_top
       .cfg               (cfg),
       .states            (state_bus.sink),
       .events            (events.feedback),
-      .feedback_valid    (feedback_valid),
+      .feedback_valid    (unit_feedback_valid),
       .feedback_kind     (feedback_kind),
       .feedback_group    (feedback_group),
       .feedback_codewords(feedback_codewords),
@@ -157,7 +181,7 @@ module ufd_rdo_top
       .pairs        (pairs.source),
       .events       (events.round),
       .m_axis_tdata (round_axis_tdata),
-      .m_axis_tvalid(round_axis_tvalid),
+      .m_axis_tvalid(round_tvalid),
       .m_axis_tready(round_axis_tready),
       .m_axis_tlast (round_axis_tlast),
       .m_axis_tuser (round_axis_tuser)
@@ -170,10 +194,10 @@ module ufd_rdo_top
       .events            (events.logical_unit),
       .s_axis_tdata      (decoder_axis_tdata),
       .s_axis_tvalid     (decoder_axis_tvalid),
-      .s_axis_tready     (decoder_axis_tready),
+      .s_axis_tready     (decoder_tready),
       .s_axis_tlast      (decoder_axis_tlast),
       .s_axis_tuser      (decoder_axis_tuser),
-      .logical_valid     (logical_valid),
+      .logical_valid     (unit_logical_valid),
       .logical_outcome   (logical_outcome),
       .logical_raw       (logical_raw),
       .logical_basis     (logical_basis),
@@ -198,10 +222,10 @@ module ufd_rdo_top
       .pwdata   (pwdata),
       .pstrb    (pstrb),
       .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq      (irq),
+      .prdata   (unit_prdata),
+      .pready   (unit_pready),
+      .pslverr  (unit_pslverr),
+      .irq      (unit_irq),
       .cfg      (cfg),
       .flushing (core_flushing),
       .table_bus(table_bus.requester),

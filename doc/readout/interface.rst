@@ -84,12 +84,12 @@ Start beat inside a readout                      the readout is damaged and ends
 
 A damaged readout counts one framing error. The results that arrived are used, and a result that did not arrive is missing (see Rounds below). After a reset of either domain, and after the fe side has taken part in a flush, the receiver drops beats up to the next start beat without counting errors.
 
-The receiver accepts beats at the full rate of one a cycle, so two results a cycle reach the core, which takes four a cycle. ``result_axis_tready`` is low only while the crossing FIFO is full, while the fe domain is in reset and during a flush (see Reset).
+The receiver accepts beats at the full rate of one a cycle, so two results a cycle reach the core, which takes four a cycle. ``result_axis_tready`` is low only while the crossing FIFO and the receiver's queue could not take the entries of the next beat, while the fe domain is in reset and during a flush (see Reset). While the FIFO has room it stays high.
 
 Crossing
 ~~~~~~~~
 
-The receiver packs two beats into one entry of four results (a group) and writes it into a crossing FIFO of eight entries. Group ``g`` holds qubits ``4g`` to ``4g + 3``. A readout ending on a single beat writes that beat alone. A readout ended by a start beat on an even beat count writes an entry with no results to close it. Entries move through the FIFO in order, and none is lost, duplicated or reordered except by a flush.
+The receiver packs two beats into one entry of four results (a group) and writes it into a crossing FIFO of eight entries. Group ``g`` holds qubits ``4g`` to ``4g + 3``. A readout ending on a single beat writes that beat alone. A readout ended by a start beat on an even beat count writes an entry with no results to close it. The first stray beat after a readout that ended well writes a framing entry, which carries no readout and needs no admission. Entries move through the FIFO in order, and none is lost, duplicated or reordered except by a flush. A beat can give two entries (the close of the readout it interrupts and its own), so a three-entry queue sits in front of the FIFO.
 
 Discrimination
 --------------
@@ -119,7 +119,7 @@ They are computed exactly as 29-bit two's complement integers, which hold every 
 
 For example, a qubit whose state 0 centre is ``(-1000, 0)`` and state 1 centre is ``(1000, 0)`` can use ``a0 = 1``, ``b0 = 0`` and ``c0 = 0``. A result ``I = 5``, ``Q = -300`` has ``f0 = 5`` and reads as state 1.
 
-The table lives in four banks of single-port SRAM, one per lane (qubit number modulo 4), so that the four results of a group are looked up in one cycle. A result uses its entry as it is in the cycle of its lookup. The lookup of a group takes place after its entry leaves the crossing FIFO, which is after its second beat is accepted, and before its feedback beat and round are presented. A table write that completes before the first beat of a readout is accepted is seen by every result of that readout. A write that completes after the readout's round is presented is seen by none. In between, the four results of a group all use the old entry or all use the new one, and the order is free.
+The table lives in four banks of single-port SRAM, one per lane (qubit number modulo 4), so that the four results of a group are looked up in one cycle. A result uses its entry as it is in the cycle of its lookup. The lookup of a group takes place after its entry leaves the crossing FIFO, which is after its second beat is accepted, and before its feedback beat and round are presented. A table write that completes before the first beat of a readout is accepted is seen by every result of that readout. A write that completes after the readout's round is presented is seen by none. In between, each result uses the old or the new word, and the order is free. An entry is four words written by four transfers, so a result can see some words of an update and not the others. Software should update a qubit's entry while it is not being read out.
 
 Feedback
 --------
@@ -128,7 +128,7 @@ The CODEWORDS register holds one 4-bit codeword per kind and state. The codeword
 
 While CTRL.FEEDBACK_EN is set, every group that has at least one result gives one feedback beat, in group order, as soon as its states are known. ``feedback_mask`` bit ``l`` is set when qubit ``4g + l`` arrived and its codeword is not 0, and the codeword field of a qubit without its mask bit is 0. A damaged readout gives beats for the groups that arrived, and the codeword fields of the missing qubits in a partial last group are 0. While CTRL.FEEDBACK_EN is clear, no feedback beat is sent.
 
-A feedback beat is presented at most 12 ``clk`` cycles after the ``fe_clk`` edge that accepts the later of the group's two beats (or its only beat), at the rate of the results port (``make readout_rate`` measures it). CTRL and CODEWORDS are sampled per group. A write during a readout takes effect from some group on, and the order against the group in flight is free.
+A feedback beat is presented at most 12 ``clk`` cycles after the ``fe_clk`` edge that accepts the later of the group's two beats, or the beat that ends the group (its only beat, or the start beat that closes a readout on a single beat). The bound holds for a readout admitted without waiting, with results arriving at no more than 64 groups per microsecond and no table access during the readout, and ``make readout_rate`` measures it. CTRL and CODEWORDS are sampled per group, after the group's later beat is accepted and no later than its feedback beat. A write during a readout takes effect from some group on for the rest of the readout, and which group that is depends on the crossing.
 
 Rounds
 ------
@@ -158,27 +158,28 @@ Readout                                      Behavior
 ===========================================  =============================================================
 Measure, first mark, no experiment open      opens an experiment
 Measure, no first mark, experiment open      next round of the experiment
-Measure, no first mark, no experiment open   sequence error; opens an experiment as if it had the first mark
+Measure, no first mark, no experiment open   sequence error; opens an experiment as if it had the first mark,
+                                             and the experiment has no raw parity
 Measure, first mark, experiment open         sequence error; the open experiment gets a pairing entry without
                                              parity with its round count plus one (the decoder closes it with
                                              a made-up final round), then the readout opens a new experiment
 Data, experiment open                        final round; the experiment closes with its pairing entry
-Data, no experiment open                     a one-round experiment (first and final mark); a sequence error
-                                             unless the readout had the first mark
+Data, no experiment open                     a one-round experiment (first and final mark); a sequence error,
+                                             without raw parity, unless the readout had the first mark
 Data, first mark, experiment open            sequence error; the open experiment is closed as above, then the
                                              readout forms a one-round experiment
 ===========================================  =============================================================
 
-A pairing entry holds the experiment's basis, its raw parity or none, and its round count, which counts every round sent for it including the final round, modulo 65536.
+A pairing entry holds the experiment's basis, its raw parity or none, and its round count, which counts every round sent for it including the final round, modulo 65536. An experiment opened by a sequence error has no raw parity, because its first readout's previous outcomes are not known, so its result is not trusted.
 
-A readout cut by a flush while the core was receiving it (see Reset) ends as damaged and counts one framing error. Its groups that reached the core are used, and the rest are missing.
+A flush requested by ``fe_rst_n`` (see Reset) counts one framing error. A readout that the core was receiving ends as damaged, its groups that reached the core are used, and the rest are missing. Entries that had not left the crossing FIFO are dropped, so a readout none of whose groups was admitted gives no round. Which groups of a readout in flight reach the core depends on the crossing, and the feedback port shows them.
 
 Admission and backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The block holds two finished rounds for ``round_axis``. A new readout is admitted from the crossing FIFO only when the round buffer has a free slot for its round and, for a readout with the first mark or of kind data, the pairing FIFO (16 entries) has two free entries. Rounds and entries of readouts already admitted are counted as taken. A readout in progress is never stalled, so its feedback keeps its latency. While ``round_axis_tready`` is low, rounds wait, then admission stops, the crossing FIFO fills and ``result_axis_tready`` drops. No result is lost. Each cycle in which a readout waits for admission counts in STALL_CYCLES.
 
-The last beat of a round is presented at most 20 ``clk`` cycles after the ``fe_clk`` edge that accepts the readout's last beat, when ``round_axis_tready`` is high (``make readout_rate`` measures it).
+The last beat of a round is presented at most 20 ``clk`` cycles after the ``fe_clk`` edge that accepts the readout's last beat, under the conditions of the feedback bound and with ``round_axis_tready`` high from that edge until the round has gone (``make readout_rate`` measures it).
 
 Logical results
 ---------------
@@ -199,6 +200,14 @@ logical_ok              1 only when an entry was there, it had a raw parity, its
 logical_experiment      count of logical results sent since reset, from 0, wrapping
 ======================  ==============================================================
 
+Without a decoder
+~~~~~~~~~~~~~~~~~
+
+The block can run alone. While CTRL.DECODER_EN is clear, rounds are dropped instead of sent (``round_axis_tvalid`` stays low), each pairing entry gives its logical result as soon as it is pushed (outcome equal to the raw parity, ``logical_ok`` set when the entry has one), and beats on ``decoder_axis`` are accepted and ignored. Software changes DECODER_EN only while STATUS shows no experiment open and no pairing entry owed. Entries still owed when it is cleared are sent as raw results, and the order against a trailer in flight is free.
+
+Pairing errors
+~~~~~~~~~~~~~~
+
 A trailer with no entry waiting, or with a round count that differs from its entry's, is a pairing error. Without an entry, basis and raw parity are 0, so the outcome is the X flip parity. Any record or trailer error bit sets the decoder flag.
 
 Registers
@@ -210,7 +219,8 @@ The APB port follows the decoder's (Interface specification, section Registers):
 Offset  Name              Type  Fields
 ======  ================  ====  =============================================================
 0x00    ID                RO    0x5546_5201
-0x04    CTRL              RW    0 FEEDBACK_EN, 1 LEAK_VALUE (reset 0)
+0x04    CTRL              RW    0 FEEDBACK_EN (reset 0), 1 LEAK_VALUE (reset 0), 2 DECODER_EN
+                                (reset 1)
 0x08    NEXT_EXP          RW    0 BASIS (0 X, 1 Z), 1 MODE (0 reset, 1 no reset) (reset 0)
 0x0C    CODEWORDS         RW    3:0 measure state 0, 7:4 measure state 1, 11:8 measure state 2,
                                 15:12 data state 0, 19:16 data state 1, 23:20 data state 2
@@ -241,7 +251,7 @@ Offset  Name              Type  Fields
 0x64    LOGICAL_RESULTS   RC    logical results sent
 ======  ================  ====  =============================================================
 
-Counters are 32 bits and wrap. RC registers are cleared by a write of any value, with PSTRB ignored. A counter written in the cycle of an event reads 1 afterwards, and a flag set by an event and cleared in the same cycle stays set. ``irq`` is high while any FLAGS bit and its IRQ_ENABLE bit are both set, one cycle after the registers.
+Counters are 32 bits and wrap. RC registers are cleared by a write of any value, with PSTRB ignored. A counter written in the cycle of an event reads that cycle's count afterwards (1, or up to 4 for the result and codeword counters), and a flag set by an event and cleared in the same cycle stays set. FLAGS takes its W1C write under PSTRB, so bit 8 is cleared only with byte lane 1. ``irq`` is high while any FLAGS bit and its IRQ_ENABLE bit are both set, one cycle after the registers.
 
 Calibration access
 ~~~~~~~~~~~~~~~~~~
@@ -262,8 +272,9 @@ Errors
 Case                                         Behavior
 ===========================================  ==========================================================
 TLAST early or missing, start inside a       readout damaged (see Results stream), framing flag and
-readout, stray beats                         counter
-Readout cut by a flush                       readout damaged, framing flag and counter
+readout                                      counter
+Stray beats outside a readout                dropped; the first of a run counts one framing error
+Flush requested by ``fe_rst_n``              framing flag and counter; a readout in progress is damaged
 Readout outside an experiment, or a first    sequence flag and counter (see Experiments)
 mark inside one
 Rounds output stalled                        admission stops, then ``result_axis_tready`` drops; no
@@ -296,7 +307,7 @@ Trailer and a pairing push in one cycle        the push lands first, so a traile
 Reset
 -----
 
-Each reset is registered once in its own domain before any unit sees it, so it acts one cycle after its input. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The core units are reset at edges ``R + 1`` through ``H + 1``, and the core outputs hold their reset values (valid, ready and ``irq`` low, ``prdata`` 0) from edge ``R + 1`` through edge ``H + 1``. A transfer that completes at edge ``R + 1`` is lost with the rest of the core's state. Every core port accepts transfers again from the cycle after edge ``H + 1``. ``dec_rst_n`` is the core's reset register itself: it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``.
+Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
 
 The crossing FIFO is flushed after a reset of either side. Each reset crosses to the other side as a request and acknowledge handshake that completes even for a one-cycle pulse. While the flush is pending, the side in reset holds its pointer, the other side stops writing or reading, and both pointers are cleared once both sides have acknowledged. Entries in the FIFO are dropped. Flush in progress shows in STATUS bit 20.
 
@@ -304,9 +315,10 @@ The crossing FIFO is flushed after a reset of either side. Each reset crosses to
 Reset                  Effect
 =====================  ==================================================================================
 ``fe_rst_n`` alone     The receiver resets and the readout in flight is cut. ``result_axis_tready`` is low
-                       from edge ``F + 1`` until the flush completes, at most 24 cycles of the slower clock
-                       after edge ``G + 1``. The core ends the readout it was receiving as damaged, and its
-                       round goes out. After the flush the receiver drops beats up to the next start beat.
+                       from edge ``F`` until the flush completes, at most 24 cycles of the slower clock
+                       after edge ``G + 1``. The flush counts one framing error. The core ends the readout
+                       it was receiving as damaged, and its round goes out. After the flush the receiver
+                       drops beats up to the next start beat.
 ``rst_n`` alone        Every core unit resets, the open experiment closes with nothing sent, rounds and
                        pairing entries not yet sent are dropped, and ``dec_rst_n`` resets the decoder with
                        the core. In the fe domain ``result_axis_tready`` goes low within 5 ``fe_clk``
