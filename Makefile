@@ -138,7 +138,7 @@ readout_synth:
 	UFD_ROOT=$(CURDIR) PDK_ROOT=$(PDK_ROOT) UFD_NETLIST=$(RDO_SYNTH_OUT)/1_2_yosys.v UFD_SRAM_SLOW_LIBS="$(RDO_SRAM_SLOW)" \
 	  UFD_TOP=ufd_rdo_top UFD_SDC=$(CURDIR)/syn/readout/constraint.sdc UFD_CLOCK_PORTS="clk fe_clk" \
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(RDO_SYNTH_DIR)/timing.rpt 2>&1
-	python3 syn/synth_report.py --top ufd_rdo_top --clocks "64 and 125 MHz" \
+	python3 syn/synth_report.py --top ufd_rdo_top --clocks "64 and 125 MHz" --judge-hierarchical \
 	  --stat $(RDO_SYNTH_DIR)/reports/ihp-sg13g2/ufd_rdo/base/synth_stat.txt --timing $(RDO_SYNTH_DIR)/timing.rpt
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree

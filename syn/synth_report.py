@@ -98,6 +98,8 @@ def main():
     parser.add_argument("--timing", required=True)
     parser.add_argument("--top", default="ufd_top", choices=sorted(LIMITS))
     parser.add_argument("--clocks", default="64 MHz", help="clock frequencies, for the report")
+    parser.add_argument("--judge-hierarchical", action="store_true",
+                        help="judge the limits on a hierarchical run, for a block synthesized that way")
     options = parser.parse_args()
     cell_limit, sram_bit_limit = LIMITS[options.top]
 
@@ -161,7 +163,7 @@ def main():
         print(f"  {start} to {end}, setup slack {slack:.3f} ns")
     print(f"ports lacking min/max {missing_ports:>8}   limit 0")
     print(f"unconstrained ends    {unconstrained_endpoints:>8}   limit 0")
-    if source == "design hierarchy":
+    if source == "design hierarchy" and not options.judge_hierarchical:
         print("synthesis limits not judged on a hierarchical run")
         if through_logic:
             print("input-to-output paths MISSED")
