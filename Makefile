@@ -16,7 +16,7 @@ MODEL_LIB   := $(BUILD)/model/libufdmodel.a
 VFLAGS      := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal --x-assign unique --x-initial unique \
                -CFLAGS -Og -CFLAGS -I$(CURDIR)/dv/model
 
-.PHONY: lint test elab synth latency accuracy mutants format clean
+.PHONY: lint test elab synth latency accuracy mutants format clean readout_rate
 
 # Lint waivers, each with its reason:
 #   unused-but-set-variable: unused_* sinks mark inputs that a unit deliberately ignores (the Verilator idiom)
@@ -96,6 +96,14 @@ accuracy: $(MEASURE_BIN)
 	set -o pipefail; $(MEASURE_BIN) +test=accuracy +experiments=10000 +p=0.01 +seed=56 \
 	  $(call RUN_SEED,56) | tee $(BUILD)/accuracy.log
 	grep -q "TEST PASSED" $(BUILD)/accuracy.log
+
+# Rate and latency run of the readout block on its top-level testbench, outside CI; make test runs
+# the same test over 300 readouts
+.PHONY: readout_rate
+readout_rate: $(BUILD)/rdo_top/Vtb
+	set -o pipefail; $(BUILD)/rdo_top/Vtb +test=rate +seed=212 +readouts=10000 +rounds=10 +fe_ps=8000 \
+	  +clk_ps=15625 +phase_ps=2500 $(call RUN_SEED,212) | tee $(BUILD)/readout_rate.log
+	grep -q "TEST PASSED" $(BUILD)/readout_rate.log
 
 clean:
 	rm -rf $(BUILD)
