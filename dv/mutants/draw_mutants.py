@@ -95,11 +95,14 @@ def main():
     parser.add_argument("--bench", required=True)
     parser.add_argument("--test", required=True, help="tests of the bench joined by +")
     parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--table", default=TABLE, help="the block's table of mutants")
+    parser.add_argument("--prefix", default="M", help="letter of the block's row names")
     options = parser.parse_args()
+    table = options.table
 
     rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE, encoding="ascii") as handle:
+    if os.path.exists(table):
+        with open(table, encoding="ascii") as handle:
             rows = [line.rstrip("\n") for line in handle if line.strip()][1:]
     next_id = max([int(row.split("\t")[0][1:]) for row in rows] + [0]) + 1
     count = options.count
@@ -109,7 +112,7 @@ def main():
         count = len(gone)
         for row in gone:
             print(f"dropped {row.split(chr(9))[0]}, its line is gone")
-        with open(TABLE, "w", encoding="ascii") as handle:
+        with open(table, "w", encoding="ascii") as handle:
             handle.writelines(line + "\n" for line in [HEADER] + rows)
     if count <= 0:
         print("nothing to draw")
@@ -136,12 +139,12 @@ def main():
         if by_key[key] not in chosen:
             chosen.append(by_key[key])
 
-    with open(TABLE, "a" if rows else "w", encoding="ascii") as handle:
+    with open(table, "a" if rows else "w", encoding="ascii") as handle:
         if not rows:
             handle.write(HEADER + "\n")
         for path, number, kind, text in sorted(chosen, key=lambda c: (c[0], c[1])):
             new = mutate(text)
-            handle.write(f"M{next_id:02d}\t{options.unit}\t{kind}\t{path}\t{number}\t"
+            handle.write(f"{options.prefix}{next_id:02d}\t{options.unit}\t{kind}\t{path}\t{number}\t"
                          f"{text.strip()}\t{new.strip()}\t{options.bench}\t{options.test}\n")
             next_id += 1
 

@@ -32,17 +32,17 @@ def load_runner():
 RUNNER = load_runner()
 
 
-def load_rows():
-    with open(TABLE, encoding="ascii") as handle:
+def load_rows(table):
+    with open(table, encoding="ascii") as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip()]
     names = lines[0].split("\t")
     return [dict(zip(names, line.split("\t"))) for line in lines[1:]]
 
 
-def load_waivers():
+def load_waivers(path):
     waivers = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS, encoding="ascii") as handle:
+    if os.path.exists(path):
+        with open(path, encoding="ascii") as handle:
             for line in handle:
                 if line.strip() and not line.startswith("#"):
                     mutant, _, reason = line.rstrip("\n").partition("\t")
@@ -129,17 +129,19 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one test in seconds")
+    parser.add_argument("--table", default=TABLE, help="the block's table of mutants")
+    parser.add_argument("--waivers", default=WAIVERS, help="the block's waivers")
     options = parser.parse_args()
     units = [unit for unit in options.units.split(",") if unit]
     picked = [row for row in options.rows.split(",") if row]
-    rows = [row for row in load_rows() if (not units or row["unit"] in units)
+    rows = [row for row in load_rows(options.table) if (not units or row["unit"] in units)
             and (not picked or row["id"] in picked)]
     if not rows:
         print("no mutants selected")
         sys.exit(1)
     for row in rows:
         row["row"] = row["id"]
-    waivers = load_waivers()
+    waivers = load_waivers(options.waivers)
     tests = {(bench, name): args for bench, name, args in RUNNER.read_lists(ROOT)}
     os.makedirs(options.work, exist_ok=True)
     started = time.time()
@@ -210,7 +212,8 @@ def main():
             print(f"{row['id']} {result}" + (": " + outcome["detail"].replace("\n", "\n    ") if outcome["detail"] else ""))
     if len(waivers) > MAX_WAIVERS or any(not reason for reason in waivers.values()):
         failures += 1
-        print(f"dv/mutants/waivers.tsv holds {len(waivers)} waivers; at most {MAX_WAIVERS}, each with a reason")
+        print(f"{os.path.relpath(options.waivers, ROOT)} holds {len(waivers)} waivers; at most {MAX_WAIVERS}, "
+              "each with a reason")
     print(f"results in {os.path.join(options.work, 'results.tsv')}, {len(jobs)} runs on {options.jobs} jobs "
           f"in {time.time() - started:.0f} s")
     print(f"{killed} killed, {waived} waived, {failures} failed")
