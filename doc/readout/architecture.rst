@@ -45,11 +45,28 @@ The receiver classifies each beat against its framing state as it is accepted. A
 Crossing
 --------
 
-The FIFO keeps its eight entries in flops. Each side keeps a Gray pointer with one wrap bit, and each pointer crosses to the other side through ``ufd_sync``, so full and empty come from synchronized pointers. The head entry is loaded into a register on the read side only from a slot whose write pointer has already crossed, so the storage read is stable when it is sampled.
+The crossing FIFO (``ufd_rdo_cdc_fifo``) holds eight entries in flops written on ``fe_clk``. Each side keeps a Gray pointer with one wrap bit, and each pointer crosses to the other side through a ``ufd_sync`` pair. The write side is full when its pointer equals the synchronized read pointer with the two top bits inverted, and the read side is empty when its pointer equals the synchronized write pointer. ``wr_ready`` and ``rd_valid`` are registered from the next pointer value, so one write per ``fe_clk`` cycle and one read per ``clk`` cycle are possible. The head entry is registered into ``rd_data`` on ``clk``, loaded only from a slot whose write pointer has already crossed. That slot cannot change while it is read, so the storage read is the one path that crosses without a synchronizer.
 
-A reset of either side flushes the FIFO through a four-phase handshake. Each side steps through run, request, clear and done, and its phase crosses to the other side as a two-bit Gray code through ``ufd_sync``. A reset puts its side into request. A side that sees the other in request or clear joins the flush and stops writing or reading. A side clears its pointer only after it has seen the other side stop, so a pointer never changes in several bits while the other side still uses it, and it goes back to run only once the other side's pointer reads back as zero. The handshake completes for a one-cycle pulse of either reset because the request is held in the phase register, not in the reset. A reset that arrives during a flush joins it, and one that arrives in done starts another flush after it.
+A reset of either side flushes the FIFO. Each side steps through four phases, and the phase itself crosses to the other side as a two-bit Gray code through its own ``ufd_sync``.
 
-``rd_cut`` tells the core of a flush requested by the front end, in the cycle after its last read, so the discriminator can end the readout in progress in order.
+=======  ====  =====================================================================
+Phase    Code  The side
+=======  ====  =====================================================================
+run      00    moves entries, and leaves on its own reset or when the other side is
+               in request or clear
+request  01    has stopped and holds its pointer, until it sees the other side in
+               request or clear
+clear    11    has cleared its pointer (on entry), and leaves once its own reset has
+               ended, the other side is in clear or done, and the other side's
+               pointer reads zero
+done     10    waits until the other side is no longer in clear, then returns to run
+=======  ====  =====================================================================
+
+So a side clears its pointer only after the other side has stopped using it, and runs again only after the other side has cleared its own pointer. A reset that arrives in request or clear joins the flush under way. One that arrives in done is remembered and starts a new flush straight after, because the other side may already be running again. The handshake state is not cleared by the side resets: a reset is an input to the handshake, which is what lets a one-cycle pulse complete. ``wr_flushing`` and ``rd_flushing`` are registered and stay high from the first edge that samples the reset (or the other side's request) until the side is back in run. ``rd_cut`` pulses for one ``clk`` cycle when the read side enters request because of the write side while not in reset itself, in the cycle after the last possible read, and reads stay blocked until the flush ends.
+
+For example, a one-cycle ``fe_rst_n`` pulse puts the write side in request at edge F + 1. The core sees it two or three ``clk`` edges later, raises ``rd_cut`` and clears its pointer a cycle after that. The write side clears its own pointer once it sees the core's request, and each remaining step costs one synchronizer delay on the receiving side. In the unit testbench the flush ended at most 10 cycles of the slower clock after a reset of one side alone, and at most 14 after the later of two overlapping resets, against the 24 of the specification. ``wr_flushing`` rose at most 3 ``fe_clk`` cycles after edge R + 1 of a core reset.
+
+Every signal that crosses is a Gray pointer or a Gray-coded phase, so it changes by one bit per edge of its own clock and the far side sees either the old or the new value. The one multi-bit change, the pointer clear, happens only while the other side is in a phase that ignores that pointer. A pointer is cleared at the same edge as its phase moves to clear, so once a side sees the other in clear or done, each synchronized pointer bit only moves toward zero, and reading zero means the clear has fully arrived. The synchronizer flops are not reset, because a reset value would show the far side as idle and empty for two cycles, long enough for the handshake to act on it.
 
 Discriminator
 -------------
