@@ -23,7 +23,7 @@ module ufd_rdo_feedback
   logic      [LANES-1:0] mask;
   logic                  unused_cfg;
 
-  assign unused_cfg = ^{cfg.leak_value, cfg.next_basis, cfg.next_mode};
+  assign unused_cfg = ^{cfg.decoder_enable, cfg.leak_value, cfg.next_basis, cfg.next_mode};
 
   // Lane codewords
   assign send = states.valid && states.count != '0 && cfg.feedback_enable;

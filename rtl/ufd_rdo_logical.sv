@@ -3,11 +3,15 @@
 // registered first and pops the oldest entry one cycle later. That way a pairing push in the
 // trailer's own cycle lands before the pop, so a trailer that arrives with its own entry pairs
 // with it. The result goes out on registered ports two cycles after the trailer's last beat.
+// Without a decoder the stream is taken and ignored, and every entry is popped as soon as it is
+// in the FIFO and sent as a raw result.
 module ufd_rdo_logical
   import ufd_rdo_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    input logic decoder_enable,
 
     ufd_rdo_pair_if.sink          pairs,
     ufd_rdo_event_if.logical_unit events,
@@ -37,6 +41,7 @@ module ufd_rdo_logical
   logic                            full;
   logic                            push;
   logic                            pop;
+  logic                            raw_pop;
 
   logic                            ready_q;
   logic                            beat;
@@ -70,7 +75,7 @@ module ufd_rdo_logical
 
   assign unused_tdata = ^{s_axis_tdata[AXIS_W-1:TRAILER_ERROR_HI+1]};
 
-  // Decoder stream
+  // Decoder stream, taken and dropped while the decoder is disabled
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
@@ -80,7 +85,7 @@ module ufd_rdo_logical
   end
 
   assign s_axis_tready = ready_q;
-  assign beat = s_axis_tvalid && ready_q;
+  assign beat = decoder_enable && s_axis_tvalid && ready_q;
   assign record = beat && !s_axis_tuser;
   assign closing = beat && s_axis_tuser && s_axis_tlast;
 
@@ -90,7 +95,7 @@ module ufd_rdo_logical
       flip_x       <= 1'b0;
       flip_z       <= 1'b0;
       record_error <= 1'b0;
-    end else if (closing) begin
+    end else if (closing || !decoder_enable) begin
       flip_x       <= 1'b0;
       flip_z       <= 1'b0;
       record_error <= 1'b0;
@@ -121,10 +126,13 @@ module ufd_rdo_logical
   end
 
   // Pairing FIFO
-  assign empty = (level == '0);
-  assign full  = (level == PAIR_LEVEL_W'(PAIR_DEPTH));
-  assign pop   = close_q && !empty;
-  assign push  = pairs.push && (!full || pop);
+  // A trailer taken before the decoder was disabled still pops its entry. A raw pop waits for
+  // that pop and for the cycle of any result on the port, so results never come back to back.
+  assign empty   = (level == '0);
+  assign full    = (level == PAIR_LEVEL_W'(PAIR_DEPTH));
+  assign raw_pop = !decoder_enable && !close_q && !valid_q && !empty;
+  assign pop     = (close_q && !empty) || raw_pop;
+  assign push    = pairs.push && (!full || pop);
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -167,13 +175,19 @@ module ufd_rdo_logical
   assign decoder_error = (record && s_axis_tdata[RECORD_ERROR])
       || (close_q && close_trailer_error_q);
 
+  // A raw result takes no flips and has no pairing or decoder check
   always_comb begin
     result.experiment = experiment;
     result.basis = empty ? BASIS_X : head.basis;
     result.raw = !empty && head.has_parity && head.parity;
     flip = (result.basis == BASIS_Z) ? close_flip_z_q : close_flip_x_q;
-    result.outcome = result.raw ^ flip;
-    result.ok = matched && head.has_parity && !close_record_error_q && !close_trailer_error_q;
+    if (raw_pop) begin
+      result.outcome = result.raw;
+      result.ok      = head.has_parity;
+    end else begin
+      result.outcome = result.raw ^ flip;
+      result.ok = matched && head.has_parity && !close_record_error_q && !close_trailer_error_q;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -184,10 +198,10 @@ module ufd_rdo_logical
       decoder_error_q <= 1'b0;
       result_q        <= '0;
     end else begin
-      valid_q         <= close_q;
+      valid_q         <= close_q || raw_pop;
       pairing_q       <= close_q && pairing_error;
       decoder_error_q <= decoder_error;
-      if (close_q) begin
+      if (close_q || raw_pop) begin
         experiment <= experiment + 1'b1;
         result_q   <= result;
       end

@@ -32,6 +32,13 @@ module ufd_rdo_regs
   localparam int unsigned CAL_ADDR_BITS = CAL_WORD_W + QUBIT_W + 1;
   localparam int unsigned CODEWORDS_W = 2 * STATES * CODEWORD_W;
   localparam int unsigned SHOT_ENABLE = QUBIT_W + 1;
+  localparam int unsigned CTRL_W = 3;
+  localparam logic [CTRL_W-1:0] CTRL_RESET = 3'b100;
+
+  // CTRL fields
+  localparam int unsigned CTRL_FEEDBACK_EN = 0;
+  localparam int unsigned CTRL_LEAK_VALUE = 1;
+  localparam int unsigned CTRL_DECODER_EN = 2;
 
   // Counter slots, in register order from READOUTS
   localparam int unsigned COUNT_READOUTS = 0;
@@ -78,7 +85,7 @@ module ufd_rdo_regs
   logic                         write;
   logic     [   APB_DATA_W-1:0] byte_mask;
 
-  logic     [              1:0] ctrl;
+  logic     [       CTRL_W-1:0] ctrl;
   logic     [              1:0] next_exp;
   logic     [  CODEWORDS_W-1:0] codewords;
   logic     [       FLAG_W-1:0] irq_enable;
@@ -137,7 +144,7 @@ module ufd_rdo_regs
   // Configuration and addresses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl       <= '0;
+      ctrl       <= CTRL_RESET;
       next_exp   <= '0;
       codewords  <= '0;
       irq_enable <= '0;
@@ -147,7 +154,8 @@ module ufd_rdo_regs
       shot_addr  <= '0;
     end else if (write) begin
       case (offset)
-        REG_CTRL: ctrl <= (ctrl & ~byte_mask[1:0]) | (pwdata[1:0] & byte_mask[1:0]);
+        REG_CTRL:
+        ctrl <= (ctrl & ~byte_mask[CTRL_W-1:0]) | (pwdata[CTRL_W-1:0] & byte_mask[CTRL_W-1:0]);
         REG_NEXT_EXP: next_exp <= (next_exp & ~byte_mask[1:0]) | (pwdata[1:0] & byte_mask[1:0]);
         REG_CODEWORDS:
         codewords <= (codewords & ~byte_mask[CODEWORDS_W-1:0])
@@ -172,8 +180,9 @@ module ufd_rdo_regs
     end
   end
 
-  assign cfg.feedback_enable = ctrl[0];
-  assign cfg.leak_value = ctrl[1];
+  assign cfg.decoder_enable = ctrl[CTRL_DECODER_EN];
+  assign cfg.feedback_enable = ctrl[CTRL_FEEDBACK_EN];
+  assign cfg.leak_value = ctrl[CTRL_LEAK_VALUE];
   assign cfg.next_basis = basis_e'(next_exp[0]);
   assign cfg.next_mode = reset_mode_e'(next_exp[1]);
   assign cfg.codewords = codeword_set_t'(codewords);

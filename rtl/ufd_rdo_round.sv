@@ -4,7 +4,8 @@
 // experiment's previous outcomes and stabilizers. The experiment rules are applied at the start
 // group, so each readout knows its marks and its pairing entries before its results end.
 // Finished rounds wait in a two-slot buffer for the output stream, and a new readout is granted
-// admission only while its round and its pairing entries are sure to find room.
+// admission only while its round and its pairing entries are sure to find room. Without a decoder
+// (cfg.decoder_enable clear) a finished round is dropped in its round stage and takes no slot.
 module ufd_rdo_round
   import ufd_rdo_pkg::*;
 (
@@ -73,6 +74,7 @@ module ufd_rdo_round
 
   // Experiment
   logic                          exp_open;
+  logic                          exp_trusted;
   basis_e                        exp_basis;
   reset_mode_e                   exp_mode;
   round_count_t                  exp_rounds;
@@ -82,6 +84,7 @@ module ufd_rdo_round
   // Round stage
   logic                          build_valid;
   logic                          build_damaged;
+  logic                          build_kept;
 
   // Buffer and output
   round_t                        slots                [ROUND_BUFFER_DEPTH];
@@ -175,16 +178,18 @@ module ufd_rdo_round
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      exp_open   <= 1'b0;
-      exp_basis  <= BASIS_X;
-      exp_mode   <= MODE_RESET;
-      exp_rounds <= '0;
+      exp_open    <= 1'b0;
+      exp_trusted <= 1'b0;
+      exp_basis   <= BASIS_X;
+      exp_mode    <= MODE_RESET;
+      exp_rounds  <= '0;
     end else if (beat_start) begin
       exp_open <= !(states.finish && states.kind == KIND_DATA);
       if (opens) begin
-        exp_basis  <= cfg.next_basis;
-        exp_mode   <= cfg.next_mode;
-        exp_rounds <= round_count_t'(1);
+        exp_trusted <= states.first;
+        exp_basis   <= cfg.next_basis;
+        exp_mode    <= cfg.next_mode;
+        exp_rounds  <= round_count_t'(1);
       end else begin
         exp_rounds <= exp_rounds + 1'b1;
       end
@@ -231,6 +236,8 @@ module ufd_rdo_round
       build_damaged <= cut_ends || states.damaged;
     end
   end
+
+  assign build_kept = build_valid && cfg.decoder_enable;
 
   // The round stage reads the readout and experiment registers in the cycle after the finish.
   // The next readout's start group can arrive in that same cycle, but its writes land only at
@@ -309,7 +316,8 @@ module ufd_rdo_round
   // Pairing entries
   // A preempted experiment is closed at the start group and the data readout's own experiment
   // in the round stage. The two never meet in one cycle because a data readout leaves no
-  // experiment open for the next readout to preempt.
+  // experiment open for the next readout to preempt. An experiment opened without the first
+  // mark never gets a raw parity, because its first round had no known previous outcomes.
   assign final_push    = build_valid && readout_kind == KIND_DATA;
   assign release_count = readout_reserve - reserve_t'(final_push);
 
@@ -326,8 +334,8 @@ module ufd_rdo_round
         pairs.entry.rounds     <= exp_rounds + 1'b1;
       end else if (final_push) begin
         pairs.entry.basis      <= exp_basis;
-        pairs.entry.has_parity <= !build_damaged;
-        pairs.entry.parity     <= raw_parity && !build_damaged;
+        pairs.entry.has_parity <= exp_trusted && !build_damaged;
+        pairs.entry.parity     <= exp_trusted && !build_damaged && raw_parity;
         pairs.entry.rounds     <= exp_rounds;
       end
     end
@@ -335,7 +343,7 @@ module ufd_rdo_round
 
   // Round buffer
   always_ff @(posedge clk) begin
-    if (build_valid) begin
+    if (build_kept) begin
       slots[write_ptr] <= built;
     end
   end
@@ -345,7 +353,7 @@ module ufd_rdo_round
       write_ptr <= 1'b0;
       read_ptr  <= 1'b0;
     end else begin
-      if (build_valid) begin
+      if (build_kept) begin
         write_ptr <= !write_ptr;
       end
       if (round_done) begin
@@ -358,14 +366,15 @@ module ufd_rdo_round
     if (!rst_n) begin
       slot_count <= '0;
     end else begin
-      slot_count <= slot_count + slot_count_t'(build_valid) - slot_count_t'(round_done);
+      slot_count <= slot_count + slot_count_t'(build_kept) - slot_count_t'(round_done);
     end
   end
 
   // Output beats
   // The head slot stays taken until its last beat is accepted. A round built while the output
   // is idle goes to the output flops in the same cycle as into its slot, so its first beat is
-  // presented two cycles after the finish group.
+  // presented two cycles after the finish group. Rounds already buffered when the decoder is
+  // disabled still go out, so a presented beat is never withdrawn.
   assign round_done = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
   always_comb begin
@@ -378,7 +387,7 @@ module ufd_rdo_round
         show_round = slots[!read_ptr];
       end else begin
         show_round = built;
-        show_valid = build_valid;
+        show_valid = build_kept;
       end
     end
   end
@@ -428,7 +437,7 @@ module ufd_rdo_round
       events.framing        <= 1'b0;
       events.sequence_error <= 1'b0;
     end else begin
-      events.framing <= (states.valid && states.stray) || cut_ends
+      events.framing <= (states.valid && (states.stray || states.cut))
           || (beat_finish && states.damaged);
       events.sequence_error <= beat_start && states.first == exp_open;
     end

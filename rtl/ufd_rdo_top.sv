@@ -190,6 +190,7 @@ module ufd_rdo_top
   ufd_rdo_logical u_logical (
       .clk               (clk),
       .rst_n             (reset_n_q),
+      .decoder_enable    (cfg.decoder_enable),
       .pairs             (pairs.sink),
       .events            (events.logical_unit),
       .s_axis_tdata      (decoder_axis_tdata),

@@ -37,7 +37,9 @@
 #define UFD_RDO_CTRL_FEEDBACK_EN_MASK   0x00000001u
 #define UFD_RDO_CTRL_LEAK_VALUE_SHIFT   1u
 #define UFD_RDO_CTRL_LEAK_VALUE_MASK    0x00000002u
-#define UFD_RDO_CTRL_RESET              0x00000000u
+#define UFD_RDO_CTRL_DECODER_EN_SHIFT   2u
+#define UFD_RDO_CTRL_DECODER_EN_MASK    0x00000004u
+#define UFD_RDO_CTRL_RESET              0x00000004u
 
 /* NEXT_EXP (RW), sampled when the next experiment opens */
 #define UFD_RDO_NEXT_EXP_BASIS_SHIFT    0u

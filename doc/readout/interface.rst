@@ -203,7 +203,7 @@ logical_experiment      count of logical results sent since reset, from 0, wrapp
 Without a decoder
 ~~~~~~~~~~~~~~~~~
 
-The block can run alone. While CTRL.DECODER_EN is clear, rounds are dropped instead of sent (``round_axis_tvalid`` stays low), each pairing entry gives its logical result as soon as it is pushed (outcome equal to the raw parity, ``logical_ok`` set when the entry has one), and beats on ``decoder_axis`` are accepted and ignored. Software changes DECODER_EN only while STATUS shows no experiment open and no pairing entry owed. Entries still owed when it is cleared are sent as raw results, and the order against a trailer in flight is free.
+The block can run alone. While CTRL.DECODER_EN is clear, rounds are dropped instead of sent (``round_axis_tvalid`` stays low), each pairing entry gives its logical result as soon as it is pushed (outcome equal to the raw parity, ``logical_ok`` set when the entry has one), and beats on ``decoder_axis`` are accepted and ignored. A raw result follows its push by two cycles, and logical results always come at least two cycles apart. Software changes DECODER_EN only while STATUS shows no experiment open and no pairing entry owed. Entries still owed when it is cleared are sent as raw results, rounds already buffered are still sent, and the order against a trailer in flight is free.
 
 Pairing errors
 ~~~~~~~~~~~~~~

@@ -1,7 +1,9 @@
-// APB4 response, memory request, flag and interrupt rules of the register block
+// APB4 response, memory request, flag, counter and interrupt rules of the register block
 module ufd_rdo_regs_checker
   import ufd_rdo_pkg::*;
-(
+#(
+    parameter int unsigned COUNTERS = 10
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      psel,
@@ -14,6 +16,10 @@ module ufd_rdo_regs_checker
     input logic                      pready,
     input logic                      pslverr,
     input logic                      irq,
+    input logic   [             2:0] ctrl,
+    input logic   [   COUNTER_W-1:0] counter        [COUNTERS],
+    input logic   [     COUNT_W-1:0] counter_event  [COUNTERS],
+    input logic   [    COUNTERS-1:0] counter_clear,
     input logic   [      FLAG_W-1:0] flags,
     input logic   [      FLAG_W-1:0] flag_events,
     input logic   [      FLAG_W-1:0] irq_enable,
@@ -38,20 +44,24 @@ module ufd_rdo_regs_checker
   localparam int unsigned REGISTER_WAITS = 0;
   localparam int unsigned WAIT_W = 8;
 
-  logic              setup;
-  logic              access_wait;
-  logic              table_word_addr;
-  logic              shot_word_addr;
-  logic [WAIT_W-1:0] waits;
-  logic [WAIT_W-1:0] wait_limit;
-  logic              capture_lost;
-  logic [FLAG_W-1:0] flag_write;
-  logic [FLAG_W-1:0] flags_kept;
-  logic [FLAG_W-1:0] flags_q;
-  logic [FLAG_W-1:0] events_q;
-  logic              irq_expected;
-  logic              was_reset;
-  logic              started;
+  // CTRL out of reset: DECODER_EN set, FEEDBACK_EN and LEAK_VALUE clear
+  localparam logic [2:0] CTRL_RESET_VALUE = 3'b100;
+
+  logic               setup;
+  logic               access_wait;
+  logic               table_word_addr;
+  logic               shot_word_addr;
+  logic [ WAIT_W-1:0] waits;
+  logic [ WAIT_W-1:0] wait_limit;
+  logic               capture_lost;
+  logic [ FLAG_W-1:0] flag_write;
+  logic [ FLAG_W-1:0] flags_kept;
+  logic [ FLAG_W-1:0] flags_q;
+  logic [ FLAG_W-1:0] events_q;
+  logic               irq_expected;
+  logic               was_reset;
+  logic               started;
+  logic [COUNT_W-1:0] event_q         [COUNTERS];
 
   // The first edge compares against start-up values, so we skip it. The flag is a checker
   // variable set up by the initial block and is never part of the design.
@@ -96,6 +106,7 @@ module ufd_rdo_regs_checker
   end
 
   always_ff @(posedge clk) begin
+    event_q      <= counter_event;
     was_reset    <= !rst_n;
     flags_q      <= flags;
     flags_kept   <= flags & ~flag_write;
@@ -161,13 +172,25 @@ module ufd_rdo_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n || was_reset)
                    (flags & ~flags_q & ~events_q) == '0);
 
+  // A counter cleared in the cycle of an event holds that cycle's count
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    a_clear_keeps_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     counter_clear[index] |=> counter[index] == COUNTER_W'(event_q[index]));
+  end
+
+  a_ctrl_reset :
+  assert property (@(posedge clk) started && was_reset |-> ctrl == CTRL_RESET_VALUE);
+
   // Interrupt, one cycle behind the registers
   a_irq_follows :
   assert property (@(posedge clk) disable iff (!rst_n || was_reset) irq == irq_expected);
 
 endmodule
 
-bind ufd_rdo_regs ufd_rdo_regs_checker u_regs_checker (
+bind ufd_rdo_regs ufd_rdo_regs_checker #(
+    .COUNTERS(COUNTERS)
+) u_regs_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .psel           (psel),
@@ -180,6 +203,10 @@ bind ufd_rdo_regs ufd_rdo_regs_checker u_regs_checker (
     .pready         (pready),
     .pslverr        (pslverr),
     .irq            (irq),
+    .ctrl           (ctrl),
+    .counter        (counter),
+    .counter_event  (counter_event),
+    .counter_clear  (counter_clear),
     .flags          (flags),
     .flag_events    (flag_events),
     .irq_enable     (irq_enable),

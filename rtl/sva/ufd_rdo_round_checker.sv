@@ -1,10 +1,11 @@
-// Round assembler rules: one round per admitted readout in order, output stream framing,
-// admission against the buffer and the pairing FIFO
+// Round assembler rules: one round per admitted readout in order, sent or dropped without a
+// decoder, output stream framing, admission against the buffer and the pairing FIFO
 module ufd_rdo_round_checker
   import ufd_rdo_pkg::*;
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     decoder_enable,
     input logic                     state_valid,
     input kind_e                    state_kind,
     input logic                     state_first,
@@ -29,6 +30,7 @@ module ufd_rdo_round_checker
     input logic                     framing,
     input logic                     sequence_error,
     input logic                     build_valid,
+    input logic                     round_drop,
     input logic                     preempt_push,
     input logic                     final_push
 );
@@ -45,6 +47,7 @@ module ufd_rdo_round_checker
   logic                      readout_ends;
   logic                      beat_fire;
   logic                      round_fire;
+  logic                      round_gone;
 
   // Shadow of the readouts and rounds
   logic                      shadow_receiving;
@@ -56,7 +59,12 @@ module ufd_rdo_round_checker
   logic   [SHADOW_PTR_W-1:0] shadow_head;
   logic   [SHADOW_PTR_W-1:0] shadow_tail;
   tally_t                    shadow_count;
+  logic   [ROUND_USER_W-1:0] kept_marks       [SHADOW_DEPTH];
+  logic   [SHADOW_PTR_W-1:0] kept_head;
+  logic   [SHADOW_PTR_W-1:0] kept_tail;
+  tally_t                    kept_count;
   logic   [             1:0] beat;
+  logic   [             1:0] buffered_left;
   logic   [ROUND_USER_W-1:0] start_marks;
 
   assign readout_beat = state_valid && !state_stray && !state_cut;
@@ -65,6 +73,7 @@ module ufd_rdo_round_checker
       || (state_valid && state_cut && shadow_receiving);
   assign beat_fire = m_axis_tvalid && m_axis_tready;
   assign round_fire = beat_fire && m_axis_tlast;
+  assign round_gone = round_fire || round_drop;
   assign start_marks = {state_kind == KIND_DATA, state_first || !shadow_open};
 
   ufd_handshake_checker #(
@@ -98,15 +107,19 @@ module ufd_rdo_round_checker
       finished    <= '0;
     end else begin
       unstarted   <= unstarted + tally_t'(admit_take) - tally_t'(start_beat);
-      outstanding <= outstanding + tally_t'(admit_take) - tally_t'(round_fire);
-      finished    <= finished + tally_t'(readout_ends) - tally_t'(round_fire);
+      outstanding <= outstanding + tally_t'(admit_take) - tally_t'(round_gone);
+      finished    <= finished + tally_t'(readout_ends) - tally_t'(round_gone);
     end
   end
 
-  // Marks expected of each started readout's round, in order
+  // Marks expected of each started readout's round, in order. Rounds are built in start order,
+  // and the ones kept for the output move to a second queue in the order they are sent.
   always_ff @(posedge clk) begin
     if (start_beat) begin
       expected_marks[shadow_tail] <= start_marks;
+    end
+    if (build_valid && !round_drop) begin
+      kept_marks[kept_tail] <= expected_marks[shadow_head];
     end
   end
 
@@ -115,19 +128,34 @@ module ufd_rdo_round_checker
       shadow_head  <= '0;
       shadow_tail  <= '0;
       shadow_count <= '0;
+      kept_head    <= '0;
+      kept_tail    <= '0;
+      kept_count   <= '0;
       beat         <= '0;
     end else begin
       if (start_beat) begin
         shadow_tail <= shadow_tail + 1'b1;
       end
-      if (round_fire) begin
+      if (build_valid) begin
         shadow_head <= shadow_head + 1'b1;
       end
-      shadow_count <= shadow_count + tally_t'(start_beat) - tally_t'(round_fire);
+      shadow_count <= shadow_count + tally_t'(start_beat) - tally_t'(build_valid);
+      if (build_valid && !round_drop) begin
+        kept_tail <= kept_tail + 1'b1;
+      end
+      if (round_fire) begin
+        kept_head <= kept_head + 1'b1;
+      end
+      kept_count <= kept_count + tally_t'(build_valid && !round_drop) - tally_t'(round_fire);
       if (beat_fire) begin
         beat <= beat + 1'b1;
       end
     end
+  end
+
+  // Rounds left in the buffer after this cycle's send, were nothing added
+  always_ff @(posedge clk) begin
+    buffered_left <= rounds_buffered - 2'(round_fire);
   end
 
   // Readouts and rounds
@@ -143,13 +171,28 @@ module ufd_rdo_round_checker
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= tally_t'(ROUND_BUFFER_DEPTH));
 
+  a_build_started :
+  assert property (@(posedge clk) disable iff (!rst_n) build_valid |-> shadow_count != '0);
+
   a_round_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid |-> shadow_count != '0 && m_axis_tuser == expected_marks[shadow_head]);
+      m_axis_tvalid |-> kept_count != '0 && m_axis_tuser == kept_marks[kept_head]);
 
   a_round_presented :
   assert property (@(posedge clk) disable iff (!rst_n)
-      finished != '0 && !m_axis_tvalid |=> m_axis_tvalid);
+      finished != tally_t'(round_drop) && !m_axis_tvalid |=> m_axis_tvalid);
+
+  // Without a decoder
+  a_drop_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_valid |-> round_drop == !decoder_enable);
+
+  a_drop_takes_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) round_drop |=> rounds_buffered == buffered_left);
+
+  a_quiet_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decoder_enable && rounds_buffered == '0 |=> !m_axis_tvalid);
 
   a_receiving :
   assert property (@(posedge clk) disable iff (!rst_n) receiving == shadow_receiving);
@@ -201,6 +244,9 @@ module ufd_rdo_round_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(preempt_push && final_push));
 
   // Events
+  a_cut_framing :
+  assert property (@(posedge clk) disable iff (!rst_n) state_valid && state_cut |=> framing);
+
   a_events_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {framing, sequence_error, pair_push, admit_grant}
@@ -211,6 +257,7 @@ endmodule
 bind ufd_rdo_round ufd_rdo_round_checker u_round_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .decoder_enable (cfg.decoder_enable),
     .state_valid    (states.valid),
     .state_kind     (states.kind),
     .state_first    (states.first),
@@ -235,6 +282,7 @@ bind ufd_rdo_round ufd_rdo_round_checker u_round_checker (
     .framing        (events.framing),
     .sequence_error (events.sequence_error),
     .build_valid    (build_valid),
+    .round_drop     (build_valid && !build_kept),
     .preempt_push   (beat_start && preempts),
     .final_push     (final_push)
 );
