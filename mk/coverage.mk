@@ -3,6 +3,8 @@ COV_DIR            := $(BUILD)/cov
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_VFLAGS         := --coverage-line --coverage-user
 COV_SOURCES        ?=
+# RTL file lists whose files are judged. Another block's list joins once that block has coverage tests.
+COV_RTL_LISTS      ?= rtl/ufd.f
 # Some testbenches hold initial blocks of many thousand lines, which take the C++ compiler tens of
 # minutes at -O1. At -Og they build in a minute or two and run nearly as fast as at -O1, and
 # two to three times faster than at -O0.
@@ -21,4 +23,4 @@ $(COV_DIR)/%/Vtb: $(MODEL_LIB) FORCE
 
 coverage: $(MODEL_LIB)
 	python3 dv/coverage/run_coverage.py --build $(BUILD) --jobs $(JOBS) \
-	  --verilator-coverage $(VERILATOR_COVERAGE)
+	  --verilator-coverage $(VERILATOR_COVERAGE) $(addprefix --rtl-list ,$(COV_RTL_LISTS))

@@ -13,7 +13,6 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-COVER_CHECKER = "rtl/sva/ufd_cover_checker.sv"
 BUILD_SLOTS = 3
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -56,12 +55,15 @@ def list_sources(path, seen=None):
     return sources
 
 
-def extra_sources(bench):
-    """The cover checker binds to ufd_top, so it joins the benches that build the whole block."""
+def extra_sources(bench, rtl_lists):
+    """A cover checker binds to the top of its block, so it joins the benches that build the whole block."""
     sources = list_sources(os.path.join("dv", bench, "files.f"))
-    if "rtl/ufd.f" not in sources or COVER_CHECKER in sources:
-        return []
-    return [COVER_CHECKER]
+    extra = []
+    for rtl_list in rtl_lists:
+        checker = summarize.COVER_POINTS.get(rtl_list, ("", ""))[0]
+        if checker and rtl_list in sources and checker not in sources:
+            extra.append(checker)
+    return extra
 
 
 def source_digests():
@@ -76,7 +78,7 @@ def build(options, bench, lock):
     """Builds one bench and returns its build time, or None when the build failed."""
     target = f"{options.build}/cov/{bench}/Vtb"
     command = ["make", "--no-print-directory", f"BUILD={options.build}", f"JOBS={options.jobs}",
-               f"COV_SOURCES={' '.join(extra_sources(bench))}", target]
+               f"COV_SOURCES={' '.join(extra_sources(bench, options.rtl_lists))}", target]
     start = time.time()
     result = subprocess.run(command, cwd=ROOT, check=False, capture_output=True, text=True)
     seconds = time.time() - start
@@ -124,19 +126,23 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="", help="run tests whose bench/name contains this")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--rtl-list", action="append", dest="rtl_lists",
+                        help="RTL file list whose files are judged (default rtl/ufd.f)")
     options = parser.parse_args()
+    options.rtl_lists = [os.path.normpath(path) for path in options.rtl_lists or summarize.RTL_LISTS]
 
     tests = [t for t in RUNNER.read_lists(ROOT) if options.only in f"{t[0]}/{t[1]}"]
     known = RUNNER.read_known(ROOT)
     cov_dir = os.path.join(ROOT, options.build, "cov")
     os.makedirs(cov_dir, exist_ok=True)
 
-    # The bench with the longest build and run of the previous pass goes first
+    # The bench with the longest build and run of the previous pass goes first. A fresh build
+    # folder takes the durations of the test runner instead, so the top-level bench starts early.
     timing_path = os.path.join(cov_dir, "durations.json")
-    durations = {}
+    durations = RUNNER.read_times(ROOT, options.build)
     if os.path.exists(timing_path):
         with open(timing_path, encoding="utf-8") as handle:
-            durations = json.load(handle)
+            durations.update(json.load(handle))
 
     # A file that changes during the run would be merged and reported against the wrong lines
     digests = source_digests()
@@ -194,7 +200,7 @@ def main():
     stable = (not changed, "RTL unchanged during the run" +
               (f" ({', '.join(changed)} changed)" if changed else ""))
     checks = summarize.report(ROOT, merged if tool_ok and data_files else None, results,
-                              os.path.join(cov_dir, "uncovered.txt"), [stable])
+                              os.path.join(cov_dir, "uncovered.txt"), [stable], options.rtl_lists)
     passed = sum(1 for ok, _ in checks if ok)
     failed = len(checks) - passed
     print(f"{passed} passed, {failed} failed")

@@ -5,9 +5,11 @@ import os
 import re
 import sys
 
-RTL_LIST = "rtl/ufd.f"
-COVER_CHECKER = "rtl/sva/ufd_cover_checker.sv"
-TEST_PLAN = "doc/test_plan.rst"
+RTL_LISTS = ["rtl/ufd.f"]
+# Cover checker and test plan of every RTL file list that coverage can judge
+COVER_POINTS = {
+    "rtl/ufd.f": ("rtl/sva/ufd_cover_checker.sv", "doc/test_plan.rst"),
+}
 EXCLUSIONS = "dv/coverage/exclusions.list"
 THRESHOLD = 90.0
 
@@ -57,12 +59,14 @@ def span_lines(point):
     return lines
 
 
-def rtl_files(root):
+def rtl_files(root, rtl_lists):
     files = []
-    with open(os.path.join(root, RTL_LIST), encoding="ascii") as handle:
-        for word in handle.read().split():
-            if not word.startswith(("-", "+", "//")):
-                files.append(os.path.normpath(word))
+    for rtl_list in rtl_lists:
+        with open(os.path.join(root, rtl_list), encoding="ascii") as handle:
+            for word in handle.read().split():
+                path = os.path.normpath(word)
+                if not word.startswith(("-", "+", "//")) and path not in files:
+                    files.append(path)
     return files
 
 
@@ -79,10 +83,10 @@ def read_exclusions(root):
     return rows
 
 
-def read_plan_points(root):
+def read_plan_points(root, plan):
     """Cover point names in the first column of the tables under the Cover points section."""
     names = []
-    with open(os.path.join(root, TEST_PLAN), encoding="utf-8") as handle:
+    with open(os.path.join(root, plan), encoding="utf-8") as handle:
         lines = handle.read().splitlines()
     inside = False
     for index, line in enumerate(lines):
@@ -104,7 +108,7 @@ def source_lines(root, path):
         return handle.read().splitlines()
 
 
-def apply_exclusions(root, points, files, checks):
+def apply_exclusions(root, points, files, rtl_lists, checks):
     """Drops the excluded points and returns the excluded (file, line, kind) rows for the table."""
     excluded_rows = []
     dropped = set()
@@ -120,7 +124,7 @@ def apply_exclusions(root, points, files, checks):
             checks.append((False, f"{label}: no reason given"))
             continue
         if path not in files:
-            checks.append((False, f"{label}: {path} is not in {RTL_LIST}"))
+            checks.append((False, f"{label}: {path} is not in {' or '.join(rtl_lists)}"))
             continue
         matches = [n for n, line in enumerate(source_lines(root, path), 1) if text in line]
         if len(matches) != 1:
@@ -189,9 +193,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(root, merged, results, uncovered_path, checks=None):
+def report(root, merged, results, uncovered_path, checks=None, rtl_lists=None):
     """Prints the tables and returns the checks as (passed, text) pairs."""
     checks = list(checks or [])
+    rtl_lists = [os.path.normpath(path) for path in (rtl_lists or RTL_LISTS)]
     for result in results or []:
         label = f"run {result['bench']}/{result['name']}"
         if result["passed"]:
@@ -212,9 +217,14 @@ def report(root, merged, results, uncovered_path, checks=None):
         print_checks(checks)
         return checks
 
-    files = rtl_files(root)
     try:
-        points, excluded = apply_exclusions(root, points, files, checks)
+        files = rtl_files(root, rtl_lists)
+    except OSError as error:
+        checks.append((False, f"RTL file list: {error}"))
+        print_checks(checks)
+        return checks
+    try:
+        points, excluded = apply_exclusions(root, points, files, rtl_lists, checks)
     except OSError as error:
         checks.append((False, f"exclusions: {error}"))
         excluded = []
@@ -265,27 +275,32 @@ def report(root, merged, results, uncovered_path, checks=None):
     print(f"\nUncovered lines and arms are listed in {os.path.relpath(uncovered_path, root)}")
 
     # Cover points
-    counts = {}
-    for point in points:
-        if point["t"] == "user" and point["f"] == COVER_CHECKER:
-            counts[point["o"]] = counts.get(point["o"], 0) + point["count"]
-    try:
-        planned = read_plan_points(root)
-    except OSError as error:
-        checks.append((False, f"test plan: {error}"))
-        planned = []
-    if not planned:
-        checks.append((False, f"no cover points found in the Cover points section of {TEST_PLAN}"))
     print("\nCover points")
-    for name in planned:
-        hits = counts.get(name)
-        print(f"  {name:<32} {'missing' if hits is None else hits:>10}")
-        if hits is None:
-            checks.append((False, f"cover point {name} is not in the coverage data"))
-        else:
-            checks.append((hits > 0, f"cover point {name} hit {hits} times"))
-    for name in sorted(set(counts) - set(planned)):
-        checks.append((False, f"cover point {name} of {COVER_CHECKER} is not in {TEST_PLAN}"))
+    for rtl_list in rtl_lists:
+        if rtl_list not in COVER_POINTS:
+            checks.append((False, f"no cover checker and test plan given for {rtl_list}"))
+            continue
+        checker, plan = COVER_POINTS[rtl_list]
+        counts = {}
+        for point in points:
+            if point["t"] == "user" and point["f"] == checker:
+                counts[point["o"]] = counts.get(point["o"], 0) + point["count"]
+        try:
+            planned = read_plan_points(root, plan)
+        except OSError as error:
+            checks.append((False, f"test plan: {error}"))
+            planned = []
+        if not planned:
+            checks.append((False, f"no cover points found in the Cover points section of {plan}"))
+        for name in planned:
+            hits = counts.get(name)
+            print(f"  {name:<32} {'missing' if hits is None else hits:>10}")
+            if hits is None:
+                checks.append((False, f"cover point {name} is not in the coverage data"))
+            else:
+                checks.append((hits > 0, f"cover point {name} hit {hits} times"))
+        for name in sorted(set(counts) - set(planned)):
+            checks.append((False, f"cover point {name} of {checker} is not in {plan}"))
 
     print_checks(checks)
     return checks
@@ -304,9 +319,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="merged coverage.dat")
     parser.add_argument("--uncovered", default="uncovered.txt")
+    parser.add_argument("--rtl-list", action="append", help="RTL file list to judge (default rtl/ufd.f)")
     options = parser.parse_args()
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-    checks = report(root, os.path.abspath(options.data), [], os.path.abspath(options.uncovered))
+    checks = report(root, os.path.abspath(options.data), [], os.path.abspath(options.uncovered),
+                    rtl_lists=options.rtl_list)
     passed = sum(1 for ok, _ in checks if ok)
     print(f"{passed} passed, {len(checks) - passed} failed")
     sys.exit(1 if len(checks) != passed else 0)

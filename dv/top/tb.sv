@@ -3294,6 +3294,9 @@ module tb;
 
   // Test selection
 
+  event test_start;
+  bit   test_claimed;
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
@@ -3346,45 +3349,60 @@ module tb;
       $display("configuration: %s", cfg_name(cfg));
     end
 
-    case (test_name)
-      "random": test_random();
-      "back_to_back": test_back_to_back();
-      "backpressure": test_backpressure();
-      "handoff_wait": test_handoff_wait();
-      "final_inflight": test_final_inflight();
-      "framing": test_framing();
-      "sequence": test_sequence();
-      "capacity": test_capacity();
-      "reset_idle": test_reset_idle();
-      "reset_phase": test_reset_phase();
-      "reset_peel_busy": test_reset_peel_busy();
-      "reset_carry": test_reset_carry();
-      "reset_stalled": test_reset_stalled();
-      "reset_first_cycle": test_reset_first_cycle();
-      "reset_release": test_reset_release();
-      "reset_read_at_edge": test_reset_read_at_edge();
-      "regs_map": test_regs_map();
-      "regs_status": test_regs_status();
-      "regs_irq": test_regs_irq();
-      "regs_ctrl_midwindow": test_regs_ctrl_midwindow();
-      "regs_same_cycle": test_regs_same_cycle();
-      "regs_sampling": test_regs_sampling();
-      "regs_back_to_back": test_regs_back_to_back();
-      "case": test_case();
-      "round_wrap": test_round_wrap();
-      "latency_wrap": test_latency_wrap();
-      "latency": test_latency();
-      "accuracy": test_accuracy();
-      "boundary_tie": test_boundary_tie();
-      "trailer_race": test_trailer_race();
-      "made_up_race": test_made_up_race();
-      "last_union": test_last_union();
-      "top_layer_match": test_top_layer_match();
-      "abort_window": test_abort_window();
-      "carry_zero": test_carry_zero();
-      default: fail($sformatf("unknown test '%s'", test_name));
-    endcase
+    test_claimed = 1'b0;
+    -> test_start;
+    @(posedge clk);
+    if (!test_claimed) fail($sformatf("unknown test '%s'", test_name));
   end
+
+  // Every test runs in a process of its own. Verilator inlines all tasks of a process into one
+  // C++ function, and one function holding every test took the compiler 25 minutes.
+`define TB_TEST(name) \
+  initial begin \
+    @(test_start); \
+    if (test_name == `"name`") begin \
+      test_claimed = 1'b1; \
+      test_``name(); \
+    end \
+  end
+
+  `TB_TEST(random)
+  `TB_TEST(back_to_back)
+  `TB_TEST(backpressure)
+  `TB_TEST(handoff_wait)
+  `TB_TEST(final_inflight)
+  `TB_TEST(framing)
+  `TB_TEST(sequence)
+  `TB_TEST(capacity)
+  `TB_TEST(reset_idle)
+  `TB_TEST(reset_phase)
+  `TB_TEST(reset_peel_busy)
+  `TB_TEST(reset_carry)
+  `TB_TEST(reset_stalled)
+  `TB_TEST(reset_first_cycle)
+  `TB_TEST(reset_release)
+  `TB_TEST(reset_read_at_edge)
+  `TB_TEST(regs_map)
+  `TB_TEST(regs_status)
+  `TB_TEST(regs_irq)
+  `TB_TEST(regs_ctrl_midwindow)
+  `TB_TEST(regs_same_cycle)
+  `TB_TEST(regs_sampling)
+  `TB_TEST(regs_back_to_back)
+  `TB_TEST(case)
+  `TB_TEST(round_wrap)
+  `TB_TEST(latency_wrap)
+  `TB_TEST(latency)
+  `TB_TEST(accuracy)
+  `TB_TEST(boundary_tie)
+  `TB_TEST(trailer_race)
+  `TB_TEST(made_up_race)
+  `TB_TEST(last_union)
+  `TB_TEST(top_layer_match)
+  `TB_TEST(abort_window)
+  `TB_TEST(carry_zero)
+
+`undef TB_TEST
 
 endmodule
 

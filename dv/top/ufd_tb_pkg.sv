@@ -207,7 +207,9 @@ package ufd_tb_pkg;
     return (next_random(state) % 100) < percent;
   endfunction
 
-  // Lattice as in the Decoding specification, section Lattice and numbering
+  // Lattice as in the Decoding specification, section Lattice and numbering. The searches stay
+  // out of line, because Verilator unrolls their loops into every caller, and through the nested
+  // calls one top-level test grew to 200,000 lines of C++.
   function automatic bit is_stabilizer(basis_e basis, int a, int b);
     bit x_type;
     x_type = ((a + b) % 2) == 0;
@@ -218,6 +220,7 @@ package ufd_tb_pkg;
   endfunction
 
   function automatic void detector_corner(basis_e basis, int det, output int a, output int b);
+    /*verilator no_inline_task*/
     int count;
     count = 0;
     a = -1;
@@ -237,6 +240,7 @@ package ufd_tb_pkg;
   endfunction
 
   function automatic int detector_at(basis_e basis, int a, int b);
+    /*verilator no_inline_task*/
     int count;
     count = 0;
     for (int row = 0; row <= 11; row++) begin
@@ -252,6 +256,7 @@ package ufd_tb_pkg;
 
   // Qubit crossed by a spatial edge, -1 when the direction has no qubit
   function automatic int edge_qubit(basis_e basis, int det, int dir);
+    /*verilator no_inline_task*/
     int a;
     int b;
     int i;
@@ -268,6 +273,7 @@ package ufd_tb_pkg;
   endfunction
 
   function automatic det_row_t syndrome_of(basis_e basis, frame_t errors);
+    /*verilator no_inline_task*/
     det_row_t syndrome;
     int det;
     syndrome = '0;
