@@ -131,7 +131,16 @@ def main():
     options = parser.parse_args()
     options.rtl_lists = [os.path.normpath(path) for path in options.rtl_lists or summarize.RTL_LISTS]
 
-    tests = [t for t in RUNNER.read_lists(ROOT) if options.only in f"{t[0]}/{t[1]}"]
+    # Only the benches that build a file of a judged list run here, counting no file that another
+    # block's list shares (the graph package and the RAM wrapper); the others add nothing
+    lists = [os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "*.f"))]
+    judged_files = {path for rtl_list in options.rtl_lists for path in list_sources(rtl_list)}
+    shared_files = {path for rtl_list in lists if rtl_list not in options.rtl_lists
+                    for path in list_sources(rtl_list)}
+    own_files = judged_files - shared_files
+    judged = {bench for bench in {t[0] for t in RUNNER.read_lists(ROOT)}
+              if own_files & set(list_sources(os.path.join("dv", bench, "files.f")))}
+    tests = [t for t in RUNNER.read_lists(ROOT) if options.only in f"{t[0]}/{t[1]}" and t[0] in judged]
     known = RUNNER.read_known(ROOT)
     cov_dir = os.path.join(ROOT, options.build, "cov")
     os.makedirs(cov_dir, exist_ok=True)
