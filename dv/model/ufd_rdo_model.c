@@ -15,6 +15,9 @@
 
 #define CTRL_FEEDBACK_EN 0x1u
 #define CTRL_LEAK_VALUE 0x2u
+#define CTRL_DECODER_EN 0x4u
+#define CTRL_MASK 0x7u
+#define CTRL_RESET CTRL_DECODER_EN
 
 #define FLAG_FRAMING 0x001u
 #define FLAG_SEQUENCE 0x002u
@@ -81,6 +84,7 @@ struct experiment {
   int basis;
   int mode;
   int rounds;
+  int untrusted;
   uint8_t outcome[RDO_MEASURE_QUBITS];
   uint8_t stabilizer[RDO_MEASURE_QUBITS];
 };
@@ -177,7 +181,7 @@ static int entry_exists(int kind, int qubit) {
 }
 
 void rdo_model_reset(void) {
-  ctrl = 0;
+  ctrl = CTRL_RESET;
   next_exp = 0;
   codewords = 0;
   flags = 0;
@@ -209,8 +213,15 @@ uint32_t rdo_model_read_cal_word(int kind, int qubit, int word) {
   return cal_table[kind][qubit][word];
 }
 
+static void flush_owed_entries(void);
+
 void rdo_model_set_ctrl(uint32_t value) {
-  ctrl = value & (CTRL_FEEDBACK_EN | CTRL_LEAK_VALUE);
+  int decoder_was_enabled = (ctrl & CTRL_DECODER_EN) != 0;
+
+  ctrl = value & CTRL_MASK;
+  if (decoder_was_enabled && !(ctrl & CTRL_DECODER_EN)) {
+    flush_owed_entries();
+  }
 }
 
 void rdo_model_set_next_exp(uint32_t value) {
@@ -322,17 +333,47 @@ static void finish_group(int group) {
 
 /* Experiments */
 
-static void open_experiment(void) {
+static void open_experiment(int untrusted) {
   memset(&experiment, 0, sizeof(experiment));
   experiment.open = 1;
   experiment.basis = (int)(next_exp & 1u);
   experiment.mode = (int)((next_exp >> 1) & 1u);
+  experiment.untrusted = untrusted;
+}
+
+static void send_logical(int outcome, int raw, int basis, int ok) {
+  struct logical_result result = {outcome, raw, basis, ok, logical_number};
+
+  queue_push(&logical_queue, &result);
+  logical_register = (uint32_t)result.outcome | (uint32_t)result.raw << 1 |
+                     (uint32_t)result.basis << 2 | (uint32_t)result.ok << 3 |
+                     (uint32_t)result.experiment << 16;
+  logical_number = (logical_number + 1) & 0xFFFF;
+  raise_flag(FLAG_LOGICAL, RDO_REG_LOGICAL_RESULTS);
+}
+
+/* Raw result of one entry, as sent without a decoder */
+static void send_raw(const struct pair_entry *entry) {
+  send_logical(entry->parity, entry->parity, entry->basis, entry->has_parity);
+}
+
+static void flush_owed_entries(void) {
+  struct pair_entry entry;
+
+  while (queue_pop(&pair_queue, &entry)) {
+    send_raw(&entry);
+  }
 }
 
 static void push_pair(int has_parity, int parity, int rounds) {
   struct pair_entry entry = {experiment.basis, has_parity, has_parity ? parity : 0,
                              rounds & 0xFFFF};
-  queue_push(&pair_queue, &entry);
+
+  if (ctrl & CTRL_DECODER_EN) {
+    queue_push(&pair_queue, &entry);
+  } else {
+    send_raw(&entry);
+  }
 }
 
 void rdo_model_readout_begin(int kind, int first) {
@@ -350,13 +391,13 @@ void rdo_model_readout_begin(int kind, int first) {
     if (!first) {
       raise_flag(FLAG_SEQUENCE, RDO_REG_SEQUENCE_ERRS);
     }
-    open_experiment();
+    open_experiment(!first);
     readout.marks = RDO_MARK_FIRST;
   } else if (first) {
     /* the decoder closes the old experiment with a made-up final round */
     raise_flag(FLAG_SEQUENCE, RDO_REG_SEQUENCE_ERRS);
     push_pair(0, 0, experiment.rounds + 1);
-    open_experiment();
+    open_experiment(0);
     readout.marks = RDO_MARK_FIRST;
   }
   if (readout.kind == RDO_KIND_DATA) {
@@ -444,7 +485,7 @@ static void final_round(uint64_t *rows, int damaged, int *has_parity, int *parit
       *parity ^= readout.outcome[qubit];
     }
   }
-  *has_parity = !damaged && readout.results == RDO_DATA_QUBITS;
+  *has_parity = !damaged && readout.results == RDO_DATA_QUBITS && !experiment.untrusted;
 }
 
 void rdo_model_readout_end(int damaged) {
@@ -478,7 +519,9 @@ void rdo_model_readout_end(int damaged) {
     round.beats[2 * row + 1] = (uint32_t)(rows[row] >> 32);
   }
   round.user = readout.marks;
-  queue_push(&round_queue, &round);
+  if (ctrl & CTRL_DECODER_EN) {
+    queue_push(&round_queue, &round);
+  }
   readout.active = 0;
 }
 
@@ -527,7 +570,6 @@ int rdo_model_logical_pop(int *outcome, int *raw, int *basis, int *ok, int *expe
 
 static void close_logical(uint32_t trailer) {
   struct pair_entry entry = {0, 0, 0, 0};
-  struct logical_result result;
   int found = queue_pop(&pair_queue, &entry);
   int matched = found && entry.rounds == (int)(trailer & 0xFFFFu);
   int trailer_error = (trailer & TRAILER_ERRORS) != 0;
@@ -539,18 +581,8 @@ static void close_logical(uint32_t trailer) {
     flags |= FLAG_DECODER;
   }
 
-  result.raw = entry.parity;
-  result.basis = entry.basis;
-  result.outcome = entry.parity ^ flip[entry.basis];
-  result.ok = matched && entry.has_parity && !decoder_error && !trailer_error;
-  result.experiment = logical_number;
-  queue_push(&logical_queue, &result);
-
-  logical_register = (uint32_t)result.outcome | (uint32_t)result.raw << 1 |
-                     (uint32_t)result.basis << 2 | (uint32_t)result.ok << 3 |
-                     (uint32_t)result.experiment << 16;
-  logical_number = (logical_number + 1) & 0xFFFF;
-  raise_flag(FLAG_LOGICAL, RDO_REG_LOGICAL_RESULTS);
+  send_logical(entry.parity ^ flip[entry.basis], entry.parity, entry.basis,
+               matched && entry.has_parity && !decoder_error && !trailer_error);
 
   flip[0] = 0;
   flip[1] = 0;
@@ -558,6 +590,9 @@ static void close_logical(uint32_t trailer) {
 }
 
 void rdo_model_decoder_beat(uint32_t data, int user, int last) {
+  if (!(ctrl & CTRL_DECODER_EN)) {
+    return;
+  }
   if (!user) {
     flip[0] ^= (int)((data >> RECORD_FLIP_X) & 1u);
     flip[1] ^= (int)((data >> RECORD_FLIP_Z) & 1u);

@@ -44,7 +44,9 @@ void rdo_gen_result(int kind, int qubit, int state, int *i, int *q);
    is memory and keeps its contents. */
 void rdo_model_reset(void);
 
-/* Register writes mirrored from the bus, with the value as stored (after byte lanes) */
+/* Register writes mirrored from the bus, with the value as stored (after byte lanes). While
+   CTRL.DECODER_EN is clear no round is queued and each pairing entry gives its raw result when
+   pushed; clearing it sends the entries still owed. */
 void rdo_model_write_cal_word(int kind, int qubit, int word, uint32_t value);
 uint32_t rdo_model_read_cal_word(int kind, int qubit, int word);
 void rdo_model_set_ctrl(uint32_t value);
@@ -58,7 +60,9 @@ int rdo_model_state(int kind, int qubit, int i, int q);
 
 /* Readouts as the core receives them. Results arrive in qubit order from qubit 0; a readout
    ends with its finish (damaged for a framing error or a cut). A run of stray beats counts one
-   framing error. The model samples NEXT_EXP at a readout's begin when it opens an experiment. */
+   framing error, and so does a flush: through the finish of the readout it cut, or through
+   rdo_model_stray when it cut none. The model samples NEXT_EXP at a readout's begin when it
+   opens an experiment. */
 void rdo_model_readout_begin(int kind, int first);
 void rdo_model_result(int i, int q);
 void rdo_model_readout_end(int damaged);
@@ -69,7 +73,7 @@ int rdo_model_feedback_pop(int *kind, int *group, int *codewords, int *mask);
 int rdo_model_round_pop(uint32_t *beats, int *user); /* DPI: output bit [127:0], beat 0 in 31:0 */
 int rdo_model_logical_pop(int *outcome, int *raw, int *basis, int *ok, int *experiment);
 
-/* Decoder output beats as the block accepts them */
+/* Decoder output beats as the block accepts them, ignored while CTRL.DECODER_EN is clear */
 void rdo_model_decoder_beat(uint32_t data, int user, int last);
 
 /* Register values that the model tracks: FLAGS, LOGICAL and the counters. STALL_CYCLES depends

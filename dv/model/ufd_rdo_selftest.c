@@ -11,6 +11,7 @@
 #define OFFSET_STALL_CYCLES 0x60
 #define CTRL_FEEDBACK_EN 1u
 #define CTRL_LEAK_VALUE 2u
+#define CTRL_DECODER_EN 4u
 #define NEXT_X_RESET 0u
 #define NEXT_Z_RESET 1u
 #define NEXT_X_NO_RESET 2u
@@ -375,7 +376,7 @@ static void test_reset_mode(void) {
   expect_round(UINT64_C(1) << 5, UINT64_C(1) << 10, 0, "reset mode round 1");
 
   /* qubit 3 leaks with LEAK_VALUE 1 */
-  rdo_model_set_ctrl(CTRL_LEAK_VALUE);
+  rdo_model_set_ctrl(CTRL_DECODER_EN | CTRL_LEAK_VALUE);
   states[3] = RDO_STATE_LEAKED;
   states[100] = 1;
   send_readout(RDO_KIND_MEASURE, 0, states, RDO_MEASURE_QUBITS, 0);
@@ -412,7 +413,7 @@ static void test_no_reset_mode(void) {
   send_readout(RDO_KIND_MEASURE, 0, states, RDO_MEASURE_QUBITS, 0);
   expect_round(UINT64_C(1) << 0 | UINT64_C(1) << 5, 0, 0, "no-reset round 2");
 
-  rdo_model_set_ctrl(CTRL_LEAK_VALUE);
+  rdo_model_set_ctrl(CTRL_DECODER_EN | CTRL_LEAK_VALUE);
   send_readout(RDO_KIND_MEASURE, 0, states, RDO_MEASURE_QUBITS, 0);
   expect_round(UINT64_C(1) << 3, 0, 0, "no-reset round 3");
 
@@ -693,7 +694,7 @@ static void test_experiments(void) {
   expect_round(0, 0, 0, "no-reset mode sampled at open");
   send_data(0, NULL, 0);
   expect_round(0, 0, RDO_MARK_FINAL, "data closes");
-  expect_pair(expected_pairs++, 1, 1, 0, 3, "opened without a mark");
+  expect_pair(expected_pairs++, 1, 0, 0, 3, "opened without a mark has no parity");
 
   /* data, none open, first mark: one-round experiment */
   rdo_model_set_next_exp(NEXT_Z_RESET);
@@ -709,7 +710,7 @@ static void test_experiments(void) {
   rdo_model_set_next_exp(NEXT_X_RESET);
   send_data(0, NULL, 0);
   expect_round(0, 0, RDO_MARK_FIRST | RDO_MARK_FINAL, "unmarked one-round experiment");
-  expect_pair(expected_pairs++, 0, 1, 0, 1, "unmarked one-round experiment");
+  expect_pair(expected_pairs++, 0, 0, 0, 1, "unmarked one-round experiment has no parity");
   expect_register(RDO_REG_SEQUENCE_ERRS, 3, "sequence error for an unmarked data readout");
 
   /* data, first mark, open: sequence error, old closed, then a one-round experiment */
@@ -838,7 +839,7 @@ static void test_feedback(void) {
   /* measure: feedback for states 1 and 2; data: state 0 only */
   load_simple_table(0x6, 0x1);
   rdo_model_set_codewords(codeword_table);
-  rdo_model_set_ctrl(CTRL_FEEDBACK_EN);
+  rdo_model_set_ctrl(CTRL_DECODER_EN | CTRL_FEEDBACK_EN);
 
   memset(states, 0, sizeof(states));
   states[1] = 1;
@@ -909,7 +910,7 @@ static void test_feedback(void) {
 
   /* feedback off: no beat, no count */
   rdo_model_set_codewords(codeword_table);
-  rdo_model_set_ctrl(0);
+  rdo_model_set_ctrl(CTRL_DECODER_EN);
   send_readout(RDO_KIND_MEASURE, 0, states, RDO_MEASURE_QUBITS, 0);
   CHECK(!rdo_model_feedback_pop(&kind, &group, &codewords, &mask), "beat with feedback off");
   expect_register(RDO_REG_CODEWORDS_SENT, 130, "nothing counted with feedback off");
@@ -919,7 +920,7 @@ static void test_feedback(void) {
   for (int qubit = 0; qubit < 8; qubit++) {
     send_result(1);
   }
-  rdo_model_set_ctrl(CTRL_FEEDBACK_EN);
+  rdo_model_set_ctrl(CTRL_DECODER_EN | CTRL_FEEDBACK_EN);
   for (int qubit = 8; qubit < RDO_MEASURE_QUBITS; qubit++) {
     send_result(0);
   }
@@ -1041,7 +1042,7 @@ static void test_counters_reset(void) {
 
   load_simple_table(0x7, 0x7);
   rdo_model_set_codewords(0x111111u);
-  rdo_model_set_ctrl(CTRL_FEEDBACK_EN);
+  rdo_model_set_ctrl(CTRL_DECODER_EN | CTRL_FEEDBACK_EN);
 
   /* a stray run counts one framing error */
   rdo_model_stray();
@@ -1082,7 +1083,7 @@ static void test_counters_reset(void) {
   }
   expect_register(RDO_REG_FLAGS, 0, "flags after reset");
   expect_register(RDO_REG_LOGICAL, 0, "LOGICAL after reset");
-  expect_register(OFFSET_CTRL, 0, "CTRL after reset");
+  expect_register(OFFSET_CTRL, CTRL_DECODER_EN, "CTRL after reset");
   CHECK(rdo_model_pair_count() == 0, "pairing entries after reset");
   expect_no_round("rounds after reset");
   CHECK(!rdo_model_feedback_pop(&kind, &group, &codewords, &mask), "feedback after reset");
@@ -1093,9 +1094,250 @@ static void test_counters_reset(void) {
   send_measure(0, NULL, 0);
   expect_register(RDO_REG_SEQUENCE_ERRS, 1, "no experiment after reset");
   send_data(0, NULL, 0);
-  expect_pair(0, 0, 1, 0, 2, "NEXT_EXP reset value");
+  expect_pair(0, 0, 0, 0, 2, "NEXT_EXP reset value");
   send_trailer(2);
-  expect_logical(0, 0, 0, 1, 0, "experiment number from 0 after reset");
+  expect_logical(0, 0, 0, 0, 0, "experiment number from 0 after reset");
+}
+
+static void test_no_decoder(void) {
+  const int logical_qubit[] = {0};
+  const int pair_z[] = {0, 1};
+  const int x_flips[] = {1, 0, 0};
+  const int z_flips[] = {0, 1, 1};
+  uint8_t data[RDO_DATA_QUBITS];
+  int got[5];
+  int kind;
+  int group;
+  int codewords;
+  int mask;
+  int beats = 0;
+
+  load_simple_table(0x7, 0x7);
+  rdo_model_set_codewords(0x111111u);
+  rdo_model_set_next_exp(NEXT_X_RESET);
+  rdo_model_set_ctrl(0);
+
+  /* measure, measure, data: no round, the raw result at the data readout */
+  send_measure(1, NULL, 0);
+  send_measure(0, logical_qubit, 1);
+  expect_no_round("measure rounds without a decoder");
+  CHECK(rdo_model_logical_pop(&got[0], &got[1], &got[2], &got[3], &got[4]) == 0,
+        "logical result before the data readout");
+  send_data(0, logical_qubit, 1);
+  expect_no_round("final round without a decoder");
+  CHECK(rdo_model_pair_count() == 0, "%d pairing entries kept", rdo_model_pair_count());
+  expect_logical(1, 1, 0, 1, 0, "standalone experiment");
+  expect_register(RDO_REG_LOGICAL, 0x0000000Bu, "LOGICAL after the standalone experiment");
+  expect_register(RDO_REG_LOGICAL_RESULTS, 1, "one logical result");
+  expect_register(RDO_REG_FLAGS, 0x100u, "logical flag alone");
+
+  /* decoder beats, error bits included, change nothing */
+  send_decoder(x_flips, z_flips, 3, 3);
+  rdo_model_decoder_beat(1u << 18, 0, 0);
+  send_trailer(0xF0003u);
+  CHECK(rdo_model_logical_pop(&got[0], &got[1], &got[2], &got[3], &got[4]) == 0,
+        "logical result from a trailer without a decoder");
+  expect_register(RDO_REG_PAIRING_ERRS, 0, "no pairing error without a decoder");
+  expect_register(RDO_REG_FLAGS, 0x100u, "no decoder flag without a decoder");
+
+  /* one-round experiment in basis Z, qubits 0 and 1 have even parity */
+  rdo_model_set_next_exp(NEXT_Z_RESET);
+  send_data(1, pair_z, 2);
+  expect_logical(0, 0, 1, 1, 1, "one-round experiment without a decoder");
+
+  /* damaged data readout: no raw parity, not trusted */
+  memset(data, 1, sizeof(data));
+  send_measure(1, NULL, 0);
+  send_readout(RDO_KIND_DATA, 0, data, 50, 1);
+  expect_logical(0, 0, 1, 0, 2, "damaged data readout without a decoder");
+  expect_register(RDO_REG_FRAMING_ERRS, 1, "framing error of the damaged readout");
+
+  /* feedback does not depend on the decoder */
+  rdo_model_set_ctrl(CTRL_FEEDBACK_EN);
+  send_measure(1, NULL, 0);
+  beats = 0;
+  while (rdo_model_feedback_pop(&kind, &group, &codewords, &mask)) {
+    CHECK(group == beats && mask == 0xF && codewords == 0x1111, "feedback group %d: %04x %x",
+          group, codewords, mask);
+    beats++;
+  }
+  CHECK(beats == RDO_MEASURE_GROUPS, "%d feedback beats without a decoder", beats);
+  send_data(0, NULL, 0);
+  expect_logical(0, 0, 1, 1, 3, "feedback on, decoder off");
+  while (rdo_model_feedback_pop(&kind, &group, &codewords, &mask)) {
+  }
+  expect_no_round("rounds with feedback on");
+
+  /* decoder back: rounds again, and the flips ignored above do not count */
+  rdo_model_set_ctrl(CTRL_DECODER_EN);
+  expect_register(OFFSET_CTRL, CTRL_DECODER_EN, "CTRL");
+  rdo_model_set_next_exp(NEXT_X_RESET);
+  send_measure(1, NULL, 0);
+  expect_round(0, 0, RDO_MARK_FIRST, "round after the decoder is enabled");
+  send_data(0, logical_qubit, 1);
+  expect_round(UINT64_C(1) << 5, 0, RDO_MARK_FINAL, "final round after the decoder is enabled");
+  expect_pair(0, 0, 1, 1, 2, "entry kept for the decoder");
+  CHECK(rdo_model_logical_pop(&got[0], &got[1], &got[2], &got[3], &got[4]) == 0,
+        "logical result before the trailer");
+  send_decoder(x_flips, z_flips, 1, 2);
+  expect_logical(0, 1, 0, 1, 4, "decoded after the decoder is enabled");
+  expect_register(RDO_REG_LOGICAL_RESULTS, 5, "logical results");
+  expect_register(RDO_REG_READOUTS, 10, "readouts");
+}
+
+static void test_no_decoder_owed(void) {
+  const int logical_qubit[] = {0};
+  const int x_flips[] = {1};
+  const int no_flips[] = {0};
+  uint8_t data[RDO_DATA_QUBITS];
+  int got[5];
+
+  load_simple_table(0, 0);
+  memset(data, 0, sizeof(data));
+
+  /* three entries owed: X with raw 1, Z with raw 0, and a damaged one without parity */
+  rdo_model_set_next_exp(NEXT_X_RESET);
+  send_measure(1, NULL, 0);
+  send_data(0, logical_qubit, 1);
+  rdo_model_set_next_exp(NEXT_Z_RESET);
+  send_data(1, NULL, 0);
+  send_measure(1, NULL, 0);
+  send_readout(RDO_KIND_DATA, 0, data, 100, 1);
+  CHECK(rdo_model_pair_count() == 3, "%d pairing entries owed", rdo_model_pair_count());
+
+  /* the first is decoded */
+  send_decoder(x_flips, no_flips, 1, 2);
+  expect_logical(0, 1, 0, 1, 0, "decoded before DECODER_EN is cleared");
+
+  /* writing CTRL with DECODER_EN still set sends nothing */
+  rdo_model_set_ctrl(CTRL_DECODER_EN | CTRL_FEEDBACK_EN);
+  CHECK(rdo_model_pair_count() == 2, "%d entries after a CTRL write that keeps the decoder",
+        rdo_model_pair_count());
+  CHECK(rdo_model_logical_pop(&got[0], &got[1], &got[2], &got[3], &got[4]) == 0,
+        "result sent while the decoder stays enabled");
+
+  /* clearing it sends the rest as raw results, oldest first */
+  rdo_model_set_ctrl(CTRL_FEEDBACK_EN);
+  CHECK(rdo_model_pair_count() == 0, "%d entries left", rdo_model_pair_count());
+  expect_logical(0, 0, 1, 1, 1, "owed entry with raw parity");
+  expect_logical(0, 0, 1, 0, 2, "owed entry without raw parity");
+  expect_register(RDO_REG_LOGICAL, 0x00020004u, "LOGICAL after the owed entries");
+  expect_register(RDO_REG_LOGICAL_RESULTS, 3, "logical results");
+
+  /* the trailers that the decoder still owed change nothing */
+  send_trailer(1);
+  send_trailer(2);
+  CHECK(rdo_model_logical_pop(&got[0], &got[1], &got[2], &got[3], &got[4]) == 0,
+        "result from a late trailer");
+  expect_register(RDO_REG_PAIRING_ERRS, 0, "pairing error from a late trailer");
+
+  /* clearing it again finds nothing owed */
+  rdo_model_set_ctrl(0);
+  CHECK(rdo_model_logical_pop(&got[0], &got[1], &got[2], &got[3], &got[4]) == 0,
+        "result from a second clear");
+}
+
+static void test_sequence_opened_measure(void) {
+  const int logical_qubit[] = {0};
+  const int some[] = {1, 61};
+  const int x_flips[] = {1};
+  const int no_flips[] = {0};
+
+  load_simple_table(0, 0);
+
+  /* unmarked measure readout with none open: first mark on its round, no raw parity */
+  rdo_model_set_next_exp(NEXT_X_RESET);
+  send_measure(0, some, 2);
+  expect_round(UINT64_C(1) << 1, UINT64_C(1) << 1, RDO_MARK_FIRST, "sequence-opened round");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 1, "sequence error");
+  send_measure(0, some, 2);
+  expect_round(UINT64_C(1) << 1, UINT64_C(1) << 1, 0, "second round");
+  send_data(0, logical_qubit, 1);
+  expect_round(UINT64_C(1) << 5, UINT64_C(1) << 1, RDO_MARK_FINAL, "final round");
+  expect_pair(0, 0, 0, 0, 3, "sequence-opened measure experiment");
+
+  /* the trailer matches, so the result is only untrusted */
+  send_decoder(x_flips, no_flips, 1, 3);
+  expect_logical(1, 0, 0, 0, 0, "sequence-opened measure experiment");
+  expect_register(RDO_REG_PAIRING_ERRS, 0, "no pairing error");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 1, "one sequence error");
+  expect_register(RDO_REG_FLAGS, 0x102u, "sequence and logical flags");
+
+  /* the next experiment, properly marked, has its parity again */
+  send_measure(1, NULL, 0);
+  send_data(0, logical_qubit, 1);
+  expect_pair(0, 0, 1, 1, 2, "marked experiment after a sequence-opened one");
+  send_trailer(2);
+  expect_logical(1, 1, 0, 1, 1, "marked experiment after a sequence-opened one");
+
+  /* sequence-opened, then closed by a first mark; the marked one keeps its parity */
+  send_measure(0, NULL, 0);
+  send_measure(1, NULL, 0);
+  send_data(0, logical_qubit, 1);
+  expect_pair(0, 0, 0, 0, 2, "sequence-opened experiment closed by a first mark");
+  expect_pair(1, 0, 1, 1, 2, "experiment opened by that first mark");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 3, "sequence errors");
+  send_trailer(2);
+  send_trailer(2);
+  expect_logical(0, 0, 0, 0, 2, "closed by a first mark");
+  expect_logical(1, 1, 0, 1, 3, "opened by that first mark");
+
+  /* without a decoder the raw result is untrusted too */
+  rdo_model_set_ctrl(0);
+  rdo_model_set_next_exp(NEXT_Z_NO_RESET);
+  send_measure(0, NULL, 0);
+  send_measure(0, NULL, 0);
+  send_data(0, logical_qubit, 1);
+  expect_logical(0, 0, 1, 0, 4, "sequence-opened measure experiment without a decoder");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 4, "sequence errors");
+}
+
+static void test_sequence_opened_data(void) {
+  const int logical_qubit[] = {0};
+  const int no_flips[] = {0};
+  const int z_flips[] = {1};
+
+  load_simple_table(0, 0);
+
+  /* unmarked data readout with none open: one-round experiment without raw parity */
+  rdo_model_set_next_exp(NEXT_Z_RESET);
+  send_data(0, logical_qubit, 1);
+  expect_round(0, UINT64_C(1) << 0, RDO_MARK_FIRST | RDO_MARK_FINAL, "sequence-opened data");
+  expect_pair(0, 1, 0, 0, 1, "sequence-opened data readout");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 1, "sequence error");
+  send_decoder(no_flips, z_flips, 1, 1);
+  expect_logical(1, 0, 1, 0, 0, "sequence-opened data readout");
+  expect_register(RDO_REG_PAIRING_ERRS, 0, "no pairing error");
+
+  /* the same readout with the first mark is trusted */
+  send_data(1, logical_qubit, 1);
+  expect_round(0, UINT64_C(1) << 0, RDO_MARK_FIRST | RDO_MARK_FINAL, "marked data");
+  expect_pair(0, 1, 1, 1, 1, "marked one-round experiment");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 1, "no sequence error for a marked data readout");
+  send_decoder(no_flips, z_flips, 1, 1);
+  expect_logical(0, 1, 1, 1, 1, "marked one-round experiment");
+
+  /* two in a row, both untrusted */
+  send_data(0, logical_qubit, 1);
+  expect_round(0, UINT64_C(1) << 0, RDO_MARK_FIRST | RDO_MARK_FINAL, "first of two");
+  send_data(0, NULL, 0);
+  expect_round(0, 0, RDO_MARK_FIRST | RDO_MARK_FINAL, "second of two");
+  expect_pair(0, 1, 0, 0, 1, "first of two");
+  expect_pair(1, 1, 0, 0, 1, "second of two");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 3, "sequence errors");
+  send_trailer(1);
+  send_trailer(1);
+  expect_logical(0, 0, 1, 0, 2, "first of two");
+  expect_logical(0, 0, 1, 0, 3, "second of two");
+
+  /* without a decoder */
+  rdo_model_set_ctrl(0);
+  send_data(0, logical_qubit, 1);
+  expect_no_round("no round without a decoder");
+  expect_logical(0, 0, 1, 0, 4, "sequence-opened data readout without a decoder");
+  send_data(1, logical_qubit, 1);
+  expect_logical(1, 1, 1, 1, 5, "marked data readout without a decoder");
+  expect_register(RDO_REG_SEQUENCE_ERRS, 4, "sequence errors");
 }
 
 int rdo_model_selftest(const char *name, int seed) {
@@ -1128,6 +1370,14 @@ int rdo_model_selftest(const char *name, int seed) {
     test_generator(seed);
   } else if (strcmp(name, "counters_reset") == 0) {
     test_counters_reset();
+  } else if (strcmp(name, "no_decoder") == 0) {
+    test_no_decoder();
+  } else if (strcmp(name, "no_decoder_owed") == 0) {
+    test_no_decoder_owed();
+  } else if (strcmp(name, "sequence_opened_measure") == 0) {
+    test_sequence_opened_measure();
+  } else if (strcmp(name, "sequence_opened_data") == 0) {
+    test_sequence_opened_data();
   } else {
     printf("unknown self-test %s\n", name);
     failures = 1;

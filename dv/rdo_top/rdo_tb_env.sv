@@ -66,6 +66,15 @@ package rdo_tb_env_pkg;
 
     // Start-up: agents running, both resets applied from time 0 and released
     task start();
+      launch();
+      repeat (6) @(posedge vif.clk);
+      power_up_fe();
+      power_up_core();
+      wait_ready(2000);
+      repeat (4) @(posedge vif.clk);
+    endtask
+
+    task launch();
       rdo_tb_continue_on_error();
       fork
         scoreboard.run_fe();
@@ -76,15 +85,21 @@ package rdo_tb_env_pkg;
         apb.run();
         watchdog();
       join_none
-      repeat (6) @(posedge vif.clk);
+    endtask
+
+    // Power-up releases fe_rst_n first. Two more fe_clk edges pass before rst_n goes high, so
+    // the fe reset register is high before the core's at every clock ratio.
+    task power_up_fe();
       @(posedge vif.fe_clk);
       #1;
       vif.fe_rst_n = 1;
+      repeat (2) @(posedge vif.fe_clk);
+    endtask
+
+    task power_up_core();
       @(posedge vif.clk);
       #1;
       vif.rst_n = 1;
-      wait_ready(2000);
-      repeat (4) @(posedge vif.clk);
     endtask
 
     task watchdog();

@@ -106,6 +106,7 @@ package rdo_tb_pkg;
   localparam int STATUS_OPEN = 0;
   localparam int STATUS_BASIS = 1;
   localparam int STATUS_MODE = 2;
+  localparam int STATUS_FLUSH = 20;
 
   // Run-wide settings and the failure path
   class rdo_log;

@@ -1,5 +1,5 @@
 // Reset tests: each domain alone and both, in mid-readout, with readouts cut at chosen beats,
-// trailers owed, and an access on every port in the first cycle after a reset
+// trailers owed, an access on every port in the first cycle after a reset, and power-up order
 package rdo_tests_reset_pkg;
   import ufd_rdo_pkg::*;
   import rdo_tb_pkg::*;
@@ -363,6 +363,62 @@ package rdo_tests_reset_pkg;
     endtask
   endclass
 
+  // Power-up with rst_n released first. The core leaves reset while fe_rst_n is still low, so
+  // the flush counts exactly one framing error.
+  class test_power_up_core_first extends rdo_reset_test;
+    function new(rdo_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      rdo_event  flush;
+      bit [31:0] status;
+      longint    release_plus_one;
+      env.all_codewords = 1;
+      env.feedback_enable_percent = 100;
+      env.launch();
+      repeat (6) @(posedge env.vif.clk);
+      env.power_up_core();
+      repeat (arg("hold", 20)) @(posedge env.vif.clk);
+
+      // Core out of reset, fe domain still in it
+      flush = new(EV_FLUSH, longint'($time));
+      env.scoreboard.push_event(flush);
+      rdo_log::check(!env.vif.result_axis_tready, "result_axis_tready high while fe_rst_n is low");
+      env.apb.read(REG_STATUS, status);
+      rdo_log::check(status[STATUS_FLUSH] == 1'b1, $sformatf(
+                     "STATUS %h shows no flush while fe_rst_n is low", status));
+
+      // The core side of the flush may end after result_axis_tready rises, so STATUS is read
+      // once the flush's own bound has passed
+      env.power_up_fe();
+      release_plus_one = longint'($time);
+      env.ready_back(release_plus_one);
+      while (longint'($time) - release_plus_one <= 24 * env.slower_ps()) @(posedge env.vif.clk);
+      env.apb.read(REG_STATUS, status);
+      rdo_log::check(status[STATUS_FLUSH] == 1'b0, $sformatf(
+                     "STATUS %h shows a flush 24 cycles after fe_rst_n was released", status));
+      env.apb.expect_read(REG_FLAGS, 32'h1 << FLAG_FRAMING, "after power-up with rst_n first");
+      for (bit [7:0] offset = REG_READOUTS; offset <= REG_LOGICAL_RESULTS; offset += 4) begin
+        env.apb.expect_read(offset, offset == REG_FRAMING_ERRS ? 1 : 0,
+                            "after power-up with rst_n first");
+      end
+
+      // The block then runs as usual
+      env.source.gap_percent = arg("gap", 5);
+      env.load_calibration(0.3);
+      env.configure(1, 0);
+      configure_after_reset();
+      push_experiment(urange(2, 5));
+      push_experiment(1);
+      env.wait_quiet();
+      rdo_log::check(
+          env.scoreboard.logical_checked == 2, $sformatf(
+          "%0d logical results after power-up, 2 experiments", env.scoreboard.logical_checked));
+      env.finish($sformatf("power-up with fe_rst_n low %0d clk edges past rst_n", arg("hold", 20)));
+    endtask
+  endclass
+
   function automatic rdo_test reset_test(string name, rdo_env env);
     case (name)
       "reset_domain": begin
@@ -387,6 +443,11 @@ package rdo_tests_reset_pkg;
       end
       "first_access": begin
         test_first_access test;
+        test = new(env);
+        return test;
+      end
+      "power_up_core_first": begin
+        test_power_up_core_first test;
         test = new(env);
         return test;
       end
