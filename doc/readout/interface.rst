@@ -326,9 +326,10 @@ Reset                  Effect
                        the slower clock after edge ``H + 1``. The receiver then drops beats up to the next
                        start beat.
 Both                   As both rows above; the flush completes after the later reset ends. A flush that
-                       ``fe_rst_n`` requests counts its framing error only when it reaches the core out of
-                       reset, so a core that leaves reset while ``fe_rst_n`` is still low sees one. At
-                       power-up ``fe_rst_n`` should therefore be released no later than ``rst_n``.
+                       ``fe_rst_n`` requests counts its framing error only when it starts while the core
+                       is out of reset. A flush that starts while both resets are low counts none, even
+                       when the core leaves reset first, so a power-up with both resets low leaves FLAGS
+                       clear.
 =====================  ==================================================================================
 
 The calibration table and the shot log are memories and are not cleared by reset. Configuration registers return to their reset values on ``rst_n``.

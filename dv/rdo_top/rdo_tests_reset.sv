@@ -363,15 +363,14 @@ package rdo_tests_reset_pkg;
     endtask
   endclass
 
-  // Power-up with rst_n released first. The core leaves reset while fe_rst_n is still low, so
-  // the flush counts exactly one framing error.
+  // Power-up with rst_n released first. The core leaves reset while fe_rst_n is still low, but
+  // the flush started while both resets were low, so it counts no framing error.
   class test_power_up_core_first extends rdo_reset_test;
     function new(rdo_env env);
       super.new(env);
     endfunction
 
     virtual task run();
-      rdo_event  flush;
       bit [31:0] status;
       longint    release_plus_one;
       env.all_codewords = 1;
@@ -382,8 +381,6 @@ package rdo_tests_reset_pkg;
       repeat (arg("hold", 20)) @(posedge env.vif.clk);
 
       // Core out of reset, fe domain still in it
-      flush = new(EV_FLUSH, longint'($time));
-      env.scoreboard.push_event(flush);
       rdo_log::check(!env.vif.result_axis_tready, "result_axis_tready high while fe_rst_n is low");
       env.apb.read(REG_STATUS, status);
       rdo_log::check(status[STATUS_FLUSH] == 1'b1, $sformatf(
@@ -398,10 +395,9 @@ package rdo_tests_reset_pkg;
       env.apb.read(REG_STATUS, status);
       rdo_log::check(status[STATUS_FLUSH] == 1'b0, $sformatf(
                      "STATUS %h shows a flush 24 cycles after fe_rst_n was released", status));
-      env.apb.expect_read(REG_FLAGS, 32'h1 << FLAG_FRAMING, "after power-up with rst_n first");
+      env.apb.expect_read(REG_FLAGS, 32'h0, "after power-up with rst_n first");
       for (bit [7:0] offset = REG_READOUTS; offset <= REG_LOGICAL_RESULTS; offset += 4) begin
-        env.apb.expect_read(offset, offset == REG_FRAMING_ERRS ? 1 : 0,
-                            "after power-up with rst_n first");
+        env.apb.expect_read(offset, 0, "after power-up with rst_n first");
       end
 
       // The block then runs as usual
