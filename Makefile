@@ -149,9 +149,16 @@ readout_synth:
 	python3 syn/synth_report.py --top ufd_rdo_top --clocks "64 and 125 MHz" --judge-hierarchical \
 	  --stat $(RDO_SYNTH_DIR)/reports/ihp-sg13g2/ufd_rdo/base/synth_stat.txt --timing $(RDO_SYNTH_DIR)/timing.rpt
 
-# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree
+# Deliberate test bugs from each block's table, each applied to a copy of the tree. A readout
+# unit's rows join once its tests kill them all; the receiver, the lane, the round assembler and
+# the register block still have survivors (README, Known issues) and wait outside.
+RDO_MUTANT_UNITS := ufd_rdo_cdc_fifo,ufd_rdo_disc,ufd_rdo_logical,ufd_rdo_shot_log,ufd_rdo_feedback
 mutants:
-	python3 dv/mutants/run_mutants.py --work $(abspath $(BUILD)/mutants) --jobs $(JOBS)
+	status=0; \
+	python3 dv/mutants/run_mutants.py --work $(abspath $(BUILD)/mutants) --jobs $(JOBS) || status=1; \
+	python3 dv/mutants/run_mutants.py --table dv/mutants/readout.tsv --waivers dv/mutants/readout_waivers.tsv \
+	  --units $(RDO_MUTANT_UNITS) --work $(abspath $(BUILD)/readout_mutants) --jobs $(JOBS) || status=1; \
+	exit $$status
 
 # Coverage and formal targets live in their own fragments
 -include mk/*.mk

@@ -1,0 +1,91 @@
+Readout test plan
+=================
+
+The readout block is verified against its C reference model (``dv/model/ufd_rdo_*.c``), written from the readout interface specification without reference to the RTL. The model holds a seeded signal generator (I and Q drawn around per-qubit state centres with Gaussian spread and a rare leaked state, and a calibration derived from the centres), the bit-exact discriminator, the feedback codewords, the round assembler with both reset modes and the imputation of missing results, the logical pairing, and the counters and flags. The crossing FIFO and the discriminator also have benches of their own, where the stimulus reaches corners that the block's ports rarely show.
+
+Every bench runs with ``+verilator+rand+reset+2`` and a fixed seed, so flops and memories start at random values, with assertions on and the checkers of ``rtl/ufd_rdo_sva.f`` bound. A run passes when it exits with status 0, prints ``TEST PASSED`` and no assertion failed. ``make test`` runs every test below together with the decoder's.
+
+Testbenches
+-----------
+
+=======================  ==========================  ============================================
+Bench                    Design under test           Reference
+=======================  ==========================  ============================================
+``rdo_top``              ``ufd_rdo_top``             C model over DPI-C, decoder stand-in
+``system``               ``ufd_rdo_top`` feeding     both C models: readout and decoder
+                         the released ``ufd_top``
+``unit/rdo_cdc_fifo``    crossing FIFO               scoreboard queue with flush bookkeeping
+``unit/rdo_disc``        discriminator               its own copy of the table and a bit-exact
+                                                     reference function written from the
+                                                     specification
+``unit/rdo_model``       C reference model           hand-worked cases from the specification
+=======================  ==========================  ============================================
+
+Top-level bench
+---------------
+
+The bench drives both clocks with periods and phase set per test (``+fe_ps``, ``+clk_ps``, ``+phase_ps``): ``fe_clk`` at 125 MHz against ``clk`` at 64 MHz, ``fe_clk`` slower than ``clk`` (21 ns), and within a few percent of it (15.2 ns and 16.1 ns). The results source takes its signals from the model's generator and writes the calibration from it over APB. It can cut a readout at a chosen beat, send stray beats and hold a beat across a reset. A round sink applies backpressure, and a decoder stand-in takes the rounds, tracks experiments by their marks as the decoder does (including the made-up final round of an experiment closed by a first mark) and answers after its own delays with one record per round and the nine-beat trailer, with error bits or a wrong round count when the test asks.
+
+The scoreboard feeds the model in arrival order and compares every feedback beat, every round and every logical result, and the counters and flags at quiet points. Where the specification leaves an order free it resolves it from what the block sent and accepts nothing else: for a CTRL or CODEWORDS write during a readout it applies the fewest pending writes that reproduce the feedback beat, for a table write during a readout the codewords show which state each result used, and for a readout cut by a flush the feedback masks give the groups that reached the core. After a core reset whatever came out must be a prefix of the expectations. The bench measures the feedback latency (at most 12 ``clk`` cycles), the round latency (at most 20), the cycles with ``result_axis_tready`` low under a beat, and the reset timing bounds.
+
+The port checker ``ufd_rdo_top_checker`` asserts the AXI4-Stream rules of the three streams, four beats per round with TLAST on the fourth and equal marks, the feedback rules (one-cycle beats, codewords only with their mask bits, groups in order within a readout), one-cycle logical results, quiet ports in reset and known outputs after it. The unit checkers add the FIFO's pointer and handshake rules (``ufd_rdo_cdc_fifo_checker``), one round per admitted readout in order and the admission rules (``ufd_rdo_round_checker``), the discriminator's slots and fixed latency, the receiver's entry rules, the feedback rules, the pairing FIFO and the APB response rules.
+
+================================  ===============================================================
+Tests                             What they cover
+================================  ===============================================================
+``random_*``, ``leak_value*``,    experiments of 1 to 40 rounds, both bases and reset modes per
+``feedback_*``,                   experiment, three clock ratios, input gaps, leakage with either
+``random_saturated``              leak value, random feedback enables, feedback off, full-scale I/Q
+``backpressure*``                 rounds out held low while readouts keep coming; TREADY drops and
+                                  recovers and no result is lost
+``rate``                          a measure readout every 64 cycles at full rate with the data
+                                  readout right after, 300 readouts; TREADY never low, latencies
+                                  within bound (``make readout_rate`` runs 10,000)
+``framing_*``                     TLAST early at chosen beats, TLAST missing, a start bit inside a
+                                  readout, stray beats
+``sequence_*``                    every row of the specification's experiment table
+``pairing_*``,                    a trailer with another round count, a trailer with no entry,
+``decoder_*``                     record and trailer error bits
+``reg_*``, ``irq``,               reset values, byte strobes, W1C and RC rules, PSLVERR, the
+``cal_*``, ``shot_log_*``         interrupt, calibration read-back and table writes under traffic,
+                                  the shot log up to full, register writes in every phase
+``next_exp_phases``               NEXT_EXP written in every phase of an experiment
+``reset_*``, ``fe_reset_*``       resets of each domain alone as one-cycle and long pulses in
+                                  mid-readout at clock ratios on both sides of 1, both resets
+                                  together, and the source holding its beat across ``fe_rst_n``
+``cut_*``                         readouts cut at beats 0, 1, 20 and 59 (measure) and 0, 30 and 60
+                                  (data) by TLAST and by a flush, in both reset modes
+``back_to_back*``                 experiments of alternating basis and reset mode with the
+                                  decoder's output delayed by 100 to 900 cycles
+``reset_owed``                    a core reset with trailers owed
+``first_access_*``                each reset alone in mid-traffic, then a transfer on every port
+                                  in the first cycle after it ends
+``no_decoder``                    operation with DECODER_EN clear and no decoder
+================================  ===============================================================
+
+Unit benches
+------------
+
+``unit/rdo_cdc_fifo`` runs the FIFO at ratios on both sides of 1 and near it, full with the reader stalled, at full rate on each side, and through one-cycle and long resets of each side, overlapping resets and a reset during a flush, 200 scenarios per test. Its scoreboard requires every entry read to be the next one written and no entry written before a flush to be read after it, and it checks the flush bounds of the specification in cycles.
+
+``unit/rdo_disc`` writes the whole table through the table interface with extreme coefficients and offsets, streams entries at full rate with random counts, kinds, marks and grants, mixes in table accesses, and checks every state beat, the table slot and its wait bound, read-back, and that a table write is seen from the next lookup on. Each test must reach its own floors of forced slots, stalls, cuts and results exactly on a decision boundary.
+
+System test
+-----------
+
+``system`` connects the readout block to the released decoder. Experiments are drawn from the decoder's phenomenological noise model and turned into readout signals by the readout model's generator, so readout noise adds measurement errors on top. Every round is checked against the readout model, every decoder record and trailer against the decoder's model, and every logical result against the readout model, and the logical failure rate against the true logical parity is printed. Tests run experiments of several lengths at p = q = 0.3 % and 1 % in both bases and reset modes, and a reset of each domain in mid-traffic.
+
+Formal
+------
+
+``formal/rdo_cdc_fifo`` checks the crossing FIFO with free-running clocks of any ratio and phase, at a depth of 4 entries, through resets of either side: no entry lost, duplicated or reordered, no read of an unwritten slot, and no entry written before a flush read after it. It is a bounded check of 20 steps of the free clocks (at most 10 edges of each clock), which reaches a complete flush by step 17. A run at 24 steps also passed, in 190 s, too close to the 300 s limit of ``make formal`` under load. k-induction lacks invariants for the synchronizer stages, and PDR did not finish within the time limit. The same properties run as concurrent assertions in the FIFO's checker in every simulation.
+
+Mutants
+-------
+
+``dv/mutants/readout.tsv`` holds the block's 30 deliberate test bugs, drawn once by ``dv/mutants/draw_mutants.py`` across its units (15 in control logic) and committed before any run. ``make mutants`` applies each to a copy of the tree and runs its tests. These are deliberate test bugs and never part of the product.
+
+Not run yet
+-----------
+
+Coverage of the readout RTL, a gate-level test and a layout of the block have not been run.
