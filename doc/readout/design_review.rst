@@ -34,3 +34,55 @@ Plan review
      - high
      - The block drives the decoder's reset (``dec_rst_n``, from a flop, low while its core is in reset), so the two reset together. Each pairing entry carries its round count, and a trailer with another count is a pairing error with the result not trusted.
      - ``rdo_top/reset_owed``, ``rdo_top/pairing_count``, ``rdo_top/pairing_no_entry``, and the resets of ``system/`` with the decoder
+
+Review of the interface specification
+-------------------------------------
+
+The interface specification changed the plan in several places (a framing entry for stray beats, admission by two free pairing entries, the shot log in three 256 x 16 macros, per-group sampling, the reset timing). It was reviewed in the same way before the tests closed, by a reviewer who had only the requirements, the plan, the plan's review and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With no decoder connected, every data readout pushes a pairing entry that only a trailer removes. After 15 experiments admission waits forever, the FIFO fills, TREADY stays low and feedback stops, and no raw parity is ever reported.
+     - high
+     - CTRL.DECODER_EN (reset 1). While it is clear, rounds are dropped, each pairing entry gives its result at once with the raw parity, and decoder beats are ignored.
+     - ``rdo_top/no_decoder``, ``unit/rdo_model/no_decoder``, ``unit/rdo_model/no_decoder_owed``
+   * - Reset registered once left the handshakes live in the cycle after the edge that samples reset low, so a trailer or a result beat completed into logic that was reset at the next edge. The unit reset edges were stated one edge too long.
+     - medium
+     - The top gates every handshake output with the reset register, so ports are quiet from that edge. The units reset at edges R + 1 through H, and ports accept from the cycle after H + 1.
+     - ``rdo_top/first_access_core``, ``rdo_top/first_access_fe``, the reset tests, and the port checker's reset assertions
+   * - Entries of a readout not yet admitted were dropped by a flush without a trace, and which groups of a readout in flight reach the core depends on the crossing.
+     - medium
+     - Every flush that ``fe_rst_n`` requests with the core out of reset counts one framing error. The specification states that the groups which reached the core are used and that the feedback port shows them.
+     - ``rdo_top/cut_flush_*``, ``rdo_top/reset_fe_*``, ``system/fe_cut*``
+   * - The latency bounds were stated without their conditions (a readout waiting for admission, a group closed by a later start beat, a source faster than the core).
+     - medium
+     - The bounds hold for a readout admitted without waiting, at most 64 groups per microsecond, no table access during the readout, and count from the beat that ends the group.
+     - ``rdo_top/rate``, ``make readout_rate``
+   * - Back-to-back table accesses during a readout each hold a lookup and can push feedback past 12 cycles.
+     - medium
+     - Stated as a condition of the bound. The access takes a free cycle of its own bank, which a readout leaves most of the time.
+     - ``rdo_top/cal_traffic``, ``unit/rdo_disc/full_rate_*``
+   * - A counter cleared in the cycle of an event of four results was said to read 1.
+     - low
+     - It reads that cycle's count.
+     - the register checker's counter-clear assertion
+   * - Per-group sampling of CTRL and CODEWORDS had no window.
+     - low
+     - Sampled after the group's later beat and no later than its feedback beat, monotone over a readout.
+     - ``rdo_top/feedback_toggle_mid``, ``rdo_top/reg_phases``
+   * - The errors table called stray beats a damaged readout, and the crossing listed no entry that carries their error.
+     - low
+     - A framing entry is written for the first stray beat of a run. It needs no admission.
+     - ``rdo_top/framing_stray``
+   * - A start beat that closes a readout on a single beat and carries TLAST gives two entries in one cycle.
+     - low
+     - A three-entry queue in front of the FIFO. TREADY drops only under backpressure.
+     - ``rdo_top/framing_start_inside``, ``rdo_top/rate``
+
+The reviewer also found that an experiment reopened by a sequence error after a core reset, in reset mode 1, takes ``o(-1) = 0`` and could report a trusted result. Experiments opened by a sequence error now carry no raw parity (``rdo_top/sequence_outside``, ``rdo_top/sequence_data_outside``).
