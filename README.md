@@ -40,6 +40,7 @@ Ukiah-UFD is a streaming Union-Find decoder for one distance-11 rotated surface-
 | doc/test_plan.rst | testbenches, tests, cover points and mutants |
 | doc/implementation.rst | synthesis and layout settings, floorplan, constraints and layout results |
 | sw/ufd_regs.h | register map for software |
+| doc/readout/ | the readout block's interface, architecture, design review, test plan and implementation notes |
 
 ## Using it
 
@@ -47,20 +48,22 @@ The RTL file list is `rtl/ufd.f` (top module `ufd_top`), and `rtl/ufd_sva.f` add
 
 | Command | What it does |
 | --- | --- |
-| `make test` | builds every testbench and runs every test listed in `dv/**/tests.list` (the test command of CI) |
-| `make lint` | Verilator `-Wall` and slang `-Weverything -Werror` on the design, with and without the checkers; waivers and their reasons are in the Makefile |
-| `make elab` | Yosys elaboration that fails on latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of six units |
-| `make coverage` | line, branch and cover-point coverage over every test, against 90 % and every cover point of the test plan |
-| `make mutants` | 30 deliberate test bugs from `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its tests |
+| `make test` | builds every testbench of both blocks and runs every test listed in `dv/**/tests.list` (the test command of CI) |
+| `make lint` | Verilator `-Wall` and slang `-Weverything -Werror` on each block, with and without the checkers; waivers and their reasons are in the Makefile and `rtl/ufd_rdo.vlt` |
+| `make elab` | Yosys elaboration of each block that fails on latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of six decoder units and the readout block's crossing FIFO |
+| `make coverage` | line, branch and cover-point coverage of the decoder over its tests, against 90 % and every cover point of the test plan |
+| `make mutants` | deliberate test bugs from `dv/mutants/mutants.tsv` (decoder) and `dv/mutants/readout.tsv` (readout block), each applied to a copy of the tree and run against its tests |
 | `make latency` | window latency at p = q = 0.3 % over 100,000 rounds |
 | `make accuracy` | logical failure rate at p = q = 1 % over 10,000 experiments of 33 rounds, against the global decoder |
 | `make synth` | synthesis in the OpenROAD flow on IHP SG13G2 and slow-corner timing of the netlist; `SYNTH_HIERARCHICAL=1` keeps the hierarchy to give figures per unit |
+| `make readout_synth` | the same for the readout block, with its two clocks, hierarchical |
+| `make readout_rate` | the readout block's rate and latency run over 10,000 readouts |
 | `make gls` | the netlist of `make synth` in Icarus, from X, against the reference model |
 | `make gls_pnr` | the same test on the routed netlist of `make pnr` |
 | `make pnr` | layout of the whole block in the OpenROAD flow, then the checks of `syn/pnr_report.py` |
 
-CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` as timed stages, and fails when any stage fails. `make latency`, `make accuracy`, `make synth`, `make gls`, `make gls_pnr` and `make pnr` run outside CI. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
+CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` as timed stages, and fails when any stage fails. `make latency`, `make accuracy`, `make synth`, `make readout_synth`, `make readout_rate`, `make gls`, `make gls_pnr` and `make pnr` run outside CI. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
 
 ## Results
 
@@ -102,6 +105,36 @@ Cells and flip-flops per unit, from a hierarchical run of the same tree (`make s
 | fusion queue | 474 | 48 |
 | window store | 225 | 15 |
 
+## Readout block
+
+The repository's second block, `ufd_rdo_top` (file list `rtl/ufd_rdo.f`, checkers `rtl/ufd_rdo_sva.f`), is the readout discriminator and feedback sequencer of one distance-11 qubit. It takes the integrated I and Q results of every qubit readout on a 64-bit AXI4-Stream at `fe_clk` (125 MHz), crosses them to `clk` (64 MHz) through a FIFO with Gray pointers and a reset handshake, gives each result its state with two exact linear discriminants per qubit (calibration table in four single-port SRAM banks, four lanes a cycle), sends feedback codewords per group of four results, builds one stabilizer round per readout in the decoder's input format (both reset modes, imputation of missing results, the final round and raw parity of a data readout), and pairs the decoder's records with each experiment to give the corrected logical outcome. It also runs without a decoder and then reports the raw parity. It drives the decoder's reset (`dec_rst_n`) and has its own APB4 registers (`sw/ufd_rdo_regs.h`).
+
+```
+ result_axis --> rx --> cdc_fifo ==|==> disc --+--> feedback --> feedback port
+   (fe_clk)                        |           +--> round -----> round_axis --> decoder
+                                   |           |      ^ admit
+                                   |           |    logical <--- decoder_axis <-- decoder
+                                   |           +--> shot log      +--> logical port
+ APB4 <--> regs                    |
+```
+
+Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers, errors and the reset of each domain), `architecture.rst`, `design_review.rst`, `test_plan.rst` and `implementation.rst`. This block has no release yet. Measured so far:
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Readout tests | all pass | 81 of 82 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other is a listed known failure | `make test` |
+| System test with the released decoder | all pass | 14 of 15 pass; the other is a listed known failure. Logical failures against the prepared logical value: 0 of 380 experiments at p = q = 0.3 % and 1 %, 5 of 100 at 2 % | `make test` |
+| Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
+| Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
+| Round latency, worst case | 20 `clk` cycles | 13 | `make readout_rate` |
+| Standard cells, hierarchical run | under 25,000 | 42,932 (missed) | `make readout_synth` |
+| SRAM macro bits | under 49,152 | 45,056 (eleven macros) | `make readout_synth` |
+| Setup slack at the slow corner, both clocks, ideal clock | 0 ns or more | +3.640 ns | `make readout_synth` |
+| Crossing FIFO proof | passes | bounded at 20 steps of free-running clocks | `make formal` |
+| Mutants | 30 killed, at most two waived | 22 of 30 killed; the rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
+
+Not run yet on this block: coverage, a gate-level test and a layout.
+
 ## Known issues
 
 | Issue | Reason or state |
@@ -118,3 +151,8 @@ Cells and flip-flops per unit, from a hierarchical run of the same tree (`make s
 | Some register sampling tests place their events from internal links | The `regs_sample` tests can place only overflow and framing events from the ports. Stores, hand-offs, sequence errors and aborts are taken from the round link, the hand-off link and two internal event signals, and the backlog is compared only until shortly after the first window's trigger round, because the release of rounds cannot be placed from the ports. |
 | The top-level APB master drives the bus with blocking assignments one time unit after the edge | With nonblocking assignments at the edge, PSEL was seen low in the second setup phase of back-to-back transfers under Verilator. The cause was not found in small examples. The block's side was not affected, and the unit bench and the gate-level bench drive back-to-back transfers without it. |
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
+| Readout: the cell target is missed | `make readout_synth` gives 42,932 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
+| Readout: power-up flags can depend on the initial state | The crossing FIFO's handshake phases are not reset (the resets are their inputs). From some power-up states a second flush for the front end reaches the core after it has left reset and counts a framing error. `rdo_top/reg_reset_seed855` is the listed known failure (also seeds 358 and 398 of a sweep). |
+| Readout: a core reset just after a readout's last beat | `system/core_reset_last_beat`: with `rst_n` low about one cycle after the last beat of a measure readout, state of that readout reaches the first round of the next experiment in reset mode 1. Listed known failure. |
+| Readout: eight mutants survive | R02, R07 and R22 change the parity of an unused sink signal, R01, R05 and R15 widen a part-select or an array past what is read, so all six look equivalent, but no eqy proof has been run (one attempt on the whole top did not finish in time). R04 (the group condition of the round assembler) and R18 (the receiver's queue shift) survived their tests and further backpressure, stray and flush tests, and need new tests. The receiver, lane, round assembler and register block stay out of `make mutants` until then. |
+| Readout: the crossing FIFO's proof is bounded | 20 steps of free-running clocks, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. Simulation and the proof treat each synchronizer as exactly two flops. |
