@@ -146,7 +146,7 @@ package sys_env_pkg;
       experiment.build();
       write_register(REG_NEXT_EXP, {30'd0, 1'(experiment.mode), 1'(experiment.basis)});
       foreach (experiment.readouts[index]) begin
-        if (source.abort) break;
+        if (source.abort || source.resetting) break;
         source.send(experiment.readouts[index], experiment, lost);
         rounds_sent++;
         if (lost) break;
