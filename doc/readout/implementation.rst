@@ -18,12 +18,12 @@ The two clocks are asynchronous groups with ``-allow_paths``, and every path bet
 Results
 -------
 
-Measured on the tree of this document's commit.
+Measured on the RTL of this document's commit.
 
 =============================================  =================  ======================  ======================
 Figure                                         Target             Measured                Make target
 =============================================  =================  ======================  ======================
-Standard cells (hierarchical run)              under 25,000       42,932 (5,422 flops)    ``make readout_synth``
+Standard cells (hierarchical run)              under 25,000       42,906 (5,424 flops)    ``make readout_synth``
 SRAM macro bits                                under 49,152       45,056 (eleven macros)  ``make readout_synth``
 Setup slack, slow corner, ideal clocks         0 ns or more       +3.640 ns               ``make readout_synth``
 Input-to-output paths, ports without both      0 each             0, 0, 0                 ``make readout_synth``
@@ -43,13 +43,13 @@ Unit                      Cells   Flops
 ========================  ======  =====
 four discriminator lanes  18,941  1,268
 crossing FIFO              7,058  1,297
-round assembler            6,097    821
+round assembler            6,097    822
 receiver                   2,855    506
-register block             2,721    443
-logical unit               2,222    390
+register block             2,734    444
+logical unit               2,192    390
 discriminator control      2,119    624
-shot log                     421     20
+shot log                     412     20
 feedback                     341     27
 ========================  ======  =====
 
-The cell target is missed by about 18,000 cells. The multipliers take 19,000 cells, and the rest of the block holds about 5,400 flops, of which the crossing FIFO's eight entries of 142 bits, the receiver's queue of three and the round assembler's outcome, stabilizer and round registers are most. Storage without reset, and a narrower FIFO entry, are the next steps.
+The cell target is missed by about 17,900 cells. The multipliers take 19,000 cells, and the rest of the block holds about 5,400 flops, of which the crossing FIFO's eight entries of 142 bits, the receiver's queue of three and the round assembler's outcome, stabilizer and round registers are most. Storage without reset, and a narrower FIFO entry, are the next steps.

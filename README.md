@@ -127,7 +127,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 | Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
 | Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
 | Round latency, worst case | 20 `clk` cycles | 13 | `make readout_rate` |
-| Standard cells, hierarchical run | under 25,000 | 42,932 (missed) | `make readout_synth` |
+| Standard cells, hierarchical run | under 25,000 | 42,906 (missed) | `make readout_synth` |
 | SRAM macro bits | under 49,152 | 45,056 (eleven macros) | `make readout_synth` |
 | Setup slack at the slow corner, both clocks, ideal clock | 0 ns or more | +3.640 ns | `make readout_synth` |
 | Crossing FIFO proof | passes | bounded at 20 steps of free-running clocks | `make formal` |
@@ -151,7 +151,7 @@ Not run yet on this block: coverage, a gate-level test and a layout.
 | Some register sampling tests place their events from internal links | The `regs_sample` tests can place only overflow and framing events from the ports. Stores, hand-offs, sequence errors and aborts are taken from the round link, the hand-off link and two internal event signals, and the backlog is compared only until shortly after the first window's trigger round, because the release of rounds cannot be placed from the ports. |
 | The top-level APB master drives the bus with blocking assignments one time unit after the edge | With nonblocking assignments at the edge, PSEL was seen low in the second setup phase of back-to-back transfers under Verilator. The cause was not found in small examples. The block's side was not affected, and the unit bench and the gate-level bench drive back-to-back transfers without it. |
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
-| Readout: the cell target is missed | `make readout_synth` gives 42,932 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
+| Readout: the cell target is missed | `make readout_synth` gives 42,906 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
 | Readout: power-up flags can depend on the initial state | The crossing FIFO's handshake phases are not reset (the resets are their inputs). From some power-up states a second flush for the front end reaches the core after it has left reset and counts a framing error. `rdo_top/reg_reset_seed855` is the listed known failure (also seeds 358 and 398 of a sweep). |
 | Readout: eight mutants survive | R02, R07 and R22 change the parity of an unused sink signal, R01, R05 and R15 widen a part-select or an array past what is read, so all six look equivalent, but no eqy proof has been run (one attempt on the whole top did not finish in time). R04 (the group condition of the round assembler) and R18 (the receiver's queue shift) survived their tests and further backpressure, stray and flush tests, and need new tests. The receiver, lane, round assembler and register block stay out of `make mutants` until then. |
 | Readout: the crossing FIFO's proof is bounded | 20 steps of free-running clocks, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. Simulation and the proof treat each synchronizer as exactly two flops. |
