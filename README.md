@@ -122,7 +122,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Readout tests | all pass | 81 of 82 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other is a listed known failure | `make test` |
+| Readout tests | all pass | 59 of 60 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other is a listed known failure | `make test` |
 | System test with the released decoder | all pass | 15 of 15 pass. Logical failures against the prepared logical value: 0 of 380 experiments at p = q = 0.3 % and 1 %, 5 of 100 at 2 % | `make test` |
 | Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
 | Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
