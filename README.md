@@ -122,7 +122,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Readout tests | all pass | 59 of 60 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other is a listed known failure | `make test` |
+| Readout tests | all pass | 61 of 62 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other is a listed known failure | `make test` |
 | System test with the released decoder | all pass | 15 of 15 pass. Logical failures against the prepared logical value: 0 of 380 experiments at p = q = 0.3 % and 1 %, 5 of 100 at 2 % | `make test` |
 | Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
 | Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
@@ -131,7 +131,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 | SRAM macro bits | under 49,152 | 45,056 (eleven macros) | `make readout_synth` |
 | Setup slack at the slow corner, both clocks, ideal clock | 0 ns or more | +3.640 ns | `make readout_synth` |
 | Crossing FIFO proof | passes | bounded at 20 steps of free-running clocks | `make formal` |
-| Mutants | 30 killed, at most two waived | 22 of 30 killed; the rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
+| Mutants | 30 killed, at most two waived | 23 of 30 killed, the other 7 listed below; the 14 rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
 
 Not run yet on this block: coverage, a gate-level test and a layout.
 
@@ -153,5 +153,5 @@ Not run yet on this block: coverage, a gate-level test and a layout.
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
 | Readout: the cell target is missed | `make readout_synth` gives 42,906 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
 | Readout: power-up flags can depend on the initial state | The crossing FIFO's handshake phases are not reset (the resets are their inputs). From some power-up states a second flush for the front end reaches the core after it has left reset and counts a framing error. `rdo_top/reg_reset_seed855` is the listed known failure (also seeds 358 and 398 of a sweep). |
-| Readout: eight mutants survive | R02, R07 and R22 change the parity of an unused sink signal, R01, R05 and R15 widen a part-select or an array past what is read, so all six look equivalent, but no eqy proof has been run (one attempt on the whole top did not finish in time). R04 (the group condition of the round assembler) and R18 (the receiver's queue shift) survived their tests and further backpressure, stray and flush tests, and need new tests. The receiver, lane, round assembler and register block stay out of `make mutants` until then. |
+| Readout: seven mutants survive | R01, R02, R07, R15, R18 and R22 change an unused sink's parity, widen a part-select or a loop past what is read, or write a slot that the next statement overwrites. A Yosys equivalence run by hand (`equiv_make`, `equiv_simple -seq 2`, `equiv_induct -seq 2` on the whole flattened top, mutated against original) proved each of the six equivalent, but that is no eqy or mcy proof in the flow (eqy on the whole top did not finish in time). R05 selects past the top of a 120-bit vector, which slang and Yosys reject and Verilator reads as zero, so it survives its tests. The receiver, lane, round assembler and register block stay out of `make mutants` until these are settled; R04 is killed by the `reset_short_readouts` tests. |
 | Readout: the crossing FIFO's proof is bounded | 20 steps of free-running clocks, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. Simulation and the proof treat each synchronizer as exactly two flops. |
