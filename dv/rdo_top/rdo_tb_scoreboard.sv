@@ -157,6 +157,14 @@ package rdo_tb_scoreboard_pkg;
       events.push_back(event_item);
     endfunction
 
+    // A register write that the model takes in order with the traffic
+    function void push_write(event_kind_e kind, int unsigned value);
+      rdo_event event_item;
+      event_item = new(kind, now());
+      event_item.value = value;
+      push_event(event_item);
+    endfunction
+
     function void on_write(bit [7:0] address, bit [31:0] data, bit [3:0] strobe);
       rdo_event event_item;
       bit [7:0] offset;
@@ -165,29 +173,19 @@ package rdo_tb_scoreboard_pkg;
       case (offset)
         REG_CTRL: begin
           ctrl = merge(ctrl, data, strobe) & CTRL_MASK;
-          event_item = new(EV_CTRL, now());
-          event_item.value = ctrl;
-          push_event(event_item);
+          push_write(EV_CTRL, ctrl);
         end
         REG_NEXT_EXP: begin
           next_exp = merge(next_exp, data, strobe) & 32'h3;
-          event_item = new(EV_NEXT_EXP, now());
-          event_item.value = next_exp;
-          push_event(event_item);
+          push_write(EV_NEXT_EXP, next_exp);
         end
         REG_CODEWORDS: begin
           codewords = merge(codewords, data, strobe) & 32'hFF_FFFF;
-          event_item = new(EV_CODEWORDS, now());
-          event_item.value = codewords;
-          push_event(event_item);
+          push_write(EV_CODEWORDS, codewords);
         end
-        REG_FLAGS: begin
-          event_item = new(EV_CLEAR_FLAGS, now());
-          event_item.value = merge(0, data, strobe) & 32'(FLAG_MASK);
-          push_event(event_item);
-        end
+        REG_FLAGS: push_write(EV_CLEAR_FLAGS, merge(0, data, strobe) & 32'(FLAG_MASK));
         REG_IRQ_ENABLE: irq_enable = merge(irq_enable, data, strobe) & 32'(FLAG_MASK);
-        REG_CAL_ADDR:   cal_addr = merge(cal_addr, data, strobe) & 32'h3FF;
+        REG_CAL_ADDR: cal_addr = merge(cal_addr, data, strobe) & 32'h3FF;
         REG_CAL_DATA: begin
           int kind;
           int qubit;
@@ -204,8 +202,8 @@ package rdo_tb_scoreboard_pkg;
           event_item.value = cal_table[kind][qubit][word];
           push_event(event_item);
         end
-        REG_SHOT_CTRL:  shot_ctrl = merge(shot_ctrl, data, strobe) & 32'h1FF;
-        REG_SHOT_ADDR:  shot_addr = merge(shot_addr, data, strobe) & 32'hFF;
+        REG_SHOT_CTRL: shot_ctrl = merge(shot_ctrl, data, strobe) & 32'h1FF;
+        REG_SHOT_ADDR: shot_addr = merge(shot_addr, data, strobe) & 32'hFF;
         default: begin
           if (offset >= REG_READOUTS && offset <= REG_LOGICAL_RESULTS) begin
             event_item = new(EV_CLEAR_COUNTER, now());
