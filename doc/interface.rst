@@ -54,7 +54,7 @@ Bits 31:28 of beats 1 and 3 are ignored. The values are the stabilizer outcomes 
 
 TUSER bit 0 marks the first round of an experiment and bit 1 its final round (the perfect round computed from the data-qubit readout). The marks of a round are the OR of TUSER over its beats, so a source may drive them on every beat or on one. A round may carry both marks, which makes a one-round experiment.
 
-``s_axis_tready`` is high whenever the window store has room. It goes low only when the store is full (64 rounds held, or 8 windows waiting to be decoded), while ingest writes a round that it creates itself (below), and during reset. At the rate of one round per microsecond with the default weights, the store does not fill.
+``s_axis_tready`` is high whenever the window store has room. When the store is full (64 rounds held, or 8 windows waiting to be decoded), ingest still takes one more round and holds it, so ``s_axis_tready`` goes low after that round's last beat. That round is stored and counted once the store has room. Otherwise ``s_axis_tready`` is low only while ingest writes a round that it creates itself (below) and during reset. At the rate of one round per microsecond with the default weights, the store does not fill.
 
 Experiments
 ~~~~~~~~~~~
@@ -90,7 +90,7 @@ Each case sets the framing flag and marks the open experiment, if any, as framin
 * a final mark closes the open experiment with a made-up final round;
 * a first mark closes the open experiment the same way, then opens a new experiment marked as framing-damaged, whose next stored round is its round 0 with ``S(-1) = 0``.
 
-The marks of a dropped round act when it is dropped, and the marks of discarded beats act at the TLAST that ends the discard. When both marks are seen, the first mark is handled before the final mark.
+Marks of dropped rounds and discarded beats set no sequence flag, and a final mark with no experiment open does nothing. The marks of a dropped round act when it is dropped, and the marks of discarded beats act at the TLAST that ends the discard. When both marks are seen, the first mark is handled before the final mark.
 
 Output stream
 -------------
@@ -129,7 +129,7 @@ Registers
 
 All registers are 32 bits. Reads of unused bits return 0. An address outside the map answers with PSLVERR, reads 0 and changes nothing. A write updates only the byte lanes whose PSTRB bit is set.
 
-``prdata``, ``pready`` and ``pslverr`` are driven from flops. The block captures the response of a transfer in its setup phase and presents it in the access phase, with PREADY high, so each access takes the two APB cycles with no wait state. Outside the access phase PREADY and PSLVERR are low and PRDATA is 0, and PRDATA is also 0 in the access phase of a write. The one exception is a setup phase in a cycle where the block is still in reset (see Reset below). Its access phase then starts with PREADY low, the response is captured in that cycle, and the transfer completes in the next one, with one wait state.
+``prdata``, ``pready`` and ``pslverr`` are driven from flops. The block captures the response of a transfer in its setup phase and presents it in the access phase, with PREADY high, so each access takes the two APB cycles with no wait state. Outside the access phase PREADY and PSLVERR are low and PRDATA is 0, and PRDATA is also 0 in the access phase of a write. The one exception is a setup phase in a cycle where the block is still in reset (see Reset below). For a setup phase in the first cycle with ``rst_n`` high, the access phase starts with PREADY low, the response is captured in that cycle, and the transfer completes in the next one, with one wait state. A setup phase earlier in reset waits with PREADY low and completes in the same cycle as one in the first cycle with ``rst_n`` high.
 
 A read returns the value that the register holds in the setup cycle of the transfer. A register takes an event at the clock edge that ends the cycle of the event, so the read includes every event up to the cycle before the setup phase. An event in the setup cycle or in the access cycle (a flag set, a counter step, a new high-water mark or a new LATENCY_LAST) is not seen by this read but by the next one. STATUS returns busy, backlog and windows waiting as they are in the setup cycle. A write takes effect at the end of its access phase, so a read that directly follows a write sees the written value.
 
@@ -141,14 +141,15 @@ Offset  Name           Type  Fields
 0x00    ID             RO    0x5546_0B01
 0x04    CTRL           RW    1:0 W_SPACE (reset 2), 3:2 W_TIME (reset 2),
                              5:4 W_BOUND (reset 2), 8 PRED_EN (reset 1)
-0x08    STATUS         RO    0 busy, 1 experiment open, 14:8 backlog in rounds,
-                             19:16 windows waiting
+0x08    STATUS         RO    0 busy, 1 experiment open, 14:8 backlog in rounds
+                             (rounds held in the store, stored and not yet
+                             released), 19:16 windows waiting
 0x0C    ERR_FLAGS      W1C   0 overflow, 1 framing, 2 sequence, 3 capacity
 0x10    ERR_ENABLE     RW    one interrupt enable per ERR_FLAGS bit (reset 0)
 0x14    BACKLOG_HWM    RC    6:0 highest backlog in rounds
 0x18    LATENCY_HWM    RC    15:0 longest window latency in cycles
 0x1C    LATENCY_LAST   RO    15:0 latency of the most recent window
-0x20    ROUNDS         RC    rounds stored
+0x20    ROUNDS         RC    rounds stored, made-up final rounds included
 0x24    WINDOWS        RC    windows handed to the output
 0x28    OVERFLOWS      RC    cycles with a beat waiting and the store full
 0x2C    FRAMING_ERRS   RC    framing errors
@@ -156,7 +157,7 @@ Offset  Name           Type  Fields
 0x34    CAPACITY_ERRS  RC    aborted basis decodes
 ======  =============  ====  ========================================================
 
-RC registers are cleared by a write of any value (PSTRB is ignored for them). A high-water mark is cleared to the current value of its source. Counters are 32 bits and wrap. BACKLOG_HWM takes the backlog one cycle after STATUS shows it, so a read can return a mark one round below the STATUS backlog of the same cycle.
+RC registers are cleared by a write of any value (PSTRB is ignored for them). A high-water mark is cleared to the current value of its source (the backlog, or LATENCY_LAST). Counters are 32 bits and wrap. BACKLOG_HWM takes the backlog one cycle after STATUS shows it, so a read can return a mark one round below the STATUS backlog of the same cycle.
 
 The CTRL fields are sampled when a window starts and hold for both of its bases, so a write during a decode takes effect at the next window. The reference model follows the same rule.
 
@@ -174,7 +175,8 @@ Errors
 ==================================  ===========================================================
 Case                                Behavior
 ==================================  ===========================================================
-Window store full                   ``s_axis_tready`` low, no beat lost, overflow flag
+Window store full                   ``s_axis_tready`` low once ingest holds a round, no beat
+                                    lost, overflow flag
 TLAST early or missing              round dropped, framing flag, experiment marked (see above)
 Round outside an experiment, or a   sequence flag (see above)
 first mark inside one

@@ -123,7 +123,7 @@ latency_wrap               input ahead of the decoder for 2^20 + 2^16 cycles, so
                            every hand-off and the mark cleared now and then
 latency_ci                 one round per 64 cycles, the latency percentiles at CI length
 accuracy_ci                1000 experiments at p = 1 %, logical errors of the block against the
-                           true errors and the model's global decoder
+                           true errors and the model's global decoder (see Measurements)
 =========================  =====================================================================
 
 The directed cases cover the faults found when the design was reviewed: a two-defect pair at distance two, four defects in a column whose unions chain, seeds and chains straddling the commit boundary, an odd cluster meeting one that already holds B, two clusters reaching one fresh vertex in the same step, rounds with only measurement errors, boundary fusions in both bases straight after reset, steps that alternate between attaches and fusions, a carry used once, experiments of 1, 11, 21, 22, 23, 32, 33 and 44 rounds, and the five-error chain that an erasing predecoder would turn into a logical error.
@@ -143,7 +143,7 @@ Measurements
 
 ``make latency`` sends 100,000 rounds at one round per 64 cycles with p = q = 0.3 %. It prints the latency histogram in 32-cycle bins, the median, the 99.9th percentile and the maximum, the worst window with its phase split (extraction, scans, drains, peel), its defect, match, step and fusion counts and the position of every defect, and the number of cycles with ``s_axis_tready`` low. It fails when the 99.9th percentile is above 704 cycles, when ``s_axis_tready`` is low in any cycle, or when LATENCY_HWM differs from the longest latency measured.
 
-``make accuracy`` decodes 10,000 experiments of 33 rounds at p = q = 1 %. It prints the logical failures of the block and of the global decoder per basis and for either basis, with 95 % Wilson intervals, the experiments that only one of the two fails, and the ratio of the two failure rates with a 95 % interval. Because both decoders see the same experiments, the interval comes from the delta method on the log of paired rates, which depends only on the experiments where they disagree. It fails when the ratio is above 1.15.
+``make accuracy`` decodes 10,000 experiments of 33 rounds at p = q = 1 %. The global decoder is the Union-Find decoder of the Decoding specification over all rounds of the experiment as one window with a closed top, without the predecoder, the queue limit or the step limit. It prints the logical failures of the block and of the global decoder per basis and for either basis, with 95 % Wilson intervals, the experiments that only one of the two fails, and the ratio of the two failure rates with a 95 % interval. Because both decoders see the same experiments, the interval comes from the delta method on the log of paired rates, which depends only on the experiments where they disagree. It fails when the ratio is above 1.15.
 
 Seed sweeps
 -----------

@@ -82,7 +82,7 @@ Start beat inside a readout                      the readout is damaged and ends
                                                  starts a new readout
 ===============================================  ============================================================
 
-A damaged readout counts one framing error. The results that arrived are used, and a result that did not arrive is missing (see Rounds below). After a reset of either domain, and after the fe side has taken part in a flush, the receiver drops beats up to the next start beat without counting errors.
+A readout damaged in one of these ways counts one framing error. The results that arrived are used, and a result that did not arrive is missing (see Rounds below). After a reset of either domain, and after the fe side has taken part in a flush, the receiver drops beats up to the next start beat without counting errors.
 
 The receiver accepts beats at the full rate of one a cycle, so two results a cycle reach the core, which takes four a cycle. ``result_axis_tready`` is low only while the crossing FIFO and the receiver's queue could not take the entries of the next beat, while the fe domain is in reset and during a flush (see Reset). While the FIFO has room it stays high.
 
@@ -170,9 +170,11 @@ Data, first mark, experiment open            sequence error; the open experiment
                                              readout forms a one-round experiment
 ===========================================  =============================================================
 
+A readout's sequence error is an event of the cycle that follows the one in which its first group reaches the round assembler and NEXT_EXP is sampled.
+
 A pairing entry holds the experiment's basis, its raw parity or none, and its round count, which counts every round sent for it including the final round, modulo 65536. An experiment opened by a sequence error has no raw parity, because its first readout's previous outcomes are not known, so its result is not trusted.
 
-A flush requested by ``fe_rst_n`` (see Reset) counts one framing error. A readout that the core was receiving ends as damaged, its groups that reached the core are used, and the rest are missing. Entries that had not left the crossing FIFO are dropped, so a readout none of whose groups was admitted gives no round. Which groups of a readout in flight reach the core depends on the crossing, and the feedback port shows them.
+When ``fe_rst_n`` requests a flush (see Reset), a readout that the core was receiving ends as damaged, its groups that reached the core are used, and the rest are missing. Entries that had not left the crossing FIFO are dropped, so a readout none of whose groups was admitted gives no round. Which groups of a readout in flight reach the core depends on the crossing, and the feedback port shows them.
 
 Admission and backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -208,7 +210,7 @@ The block can run alone. While CTRL.DECODER_EN is clear, rounds are dropped inst
 Pairing errors
 ~~~~~~~~~~~~~~
 
-A trailer with no entry waiting, or with a round count that differs from its entry's, is a pairing error. Without an entry, basis and raw parity are 0, so the outcome is the X flip parity. Any record or trailer error bit sets the decoder flag.
+A trailer with no entry waiting, or with a round count that differs from its entry's, is a pairing error. Without an entry, basis and raw parity are 0, so the outcome is the X flip parity. A record's error bit (bit 18) or any of the trailer's bits 19:16 sets the decoder flag.
 
 Registers
 ---------
@@ -274,7 +276,8 @@ Case                                         Behavior
 TLAST early or missing, start inside a       readout damaged (see Results stream), framing flag and
 readout                                      counter
 Stray beats outside a readout                dropped; the first of a run counts one framing error
-Flush requested by ``fe_rst_n``              framing flag and counter; a readout in progress is damaged
+Flush started by ``fe_rst_n``                framing flag and counter (see Reset); a readout in
+                                             progress is damaged
 Readout outside an experiment, or a first    sequence flag and counter (see Experiments)
 mark inside one
 Rounds output stalled                        admission stops, then ``result_axis_tready`` drops; no
@@ -309,27 +312,32 @@ Reset
 
 Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
 
-The crossing FIFO is flushed after a reset of either side. Each reset crosses to the other side as a request and acknowledge handshake that completes even for a one-cycle pulse. While the flush is pending, the side in reset holds its pointer, the other side stops writing or reading, and both pointers are cleared once both sides have acknowledged. Entries in the FIFO are dropped. Flush in progress shows in STATUS bit 20.
+The crossing FIFO is flushed after a reset of either side. Each reset crosses to the other side as a request and acknowledge handshake that completes even for a one-cycle pulse. While the flush is pending, the side in reset holds its pointer, the other side stops writing or reading, and both pointers are cleared once both sides have acknowledged. Entries in the FIFO are dropped. A reset during a flush joins it, unless its own side has already finished clearing, and then it starts another flush after this one. ``fe_rst_n`` counts a framing error only for a flush that it starts. Flush in progress shows in STATUS bit 20.
 
 =====================  ==================================================================================
 Reset                  Effect
 =====================  ==================================================================================
-``fe_rst_n`` alone     The receiver resets and the readout in flight is cut. ``result_axis_tready`` is low
-                       from edge ``F`` until the flush completes, at most 24 cycles of the slower clock
-                       after edge ``G + 1``. The flush counts one framing error. The core ends the readout
-                       it was receiving as damaged, and its round goes out. After the flush the receiver
-                       drops beats up to the next start beat.
+``fe_rst_n`` alone     The receiver resets and the readout in flight is cut. ``result_axis_tready`` is
+                       low from edge ``F`` until the flush completes, at most 24 cycles of the slower
+                       clock after edge ``G + 1``. The flush counts one framing error, and the readout it
+                       cuts counts none of its own. The core ends the readout it was receiving as
+                       damaged, and its round goes out. After the flush the receiver drops beats up to
+                       the next start beat.
 ``rst_n`` alone        Every core unit resets, the open experiment closes with nothing sent, rounds and
-                       pairing entries not yet sent are dropped, and ``dec_rst_n`` resets the decoder with
-                       the core. In the fe domain ``result_axis_tready`` goes low within 5 ``fe_clk``
-                       cycles of edge ``R + 1`` and stays low until the flush completes, at most 24 cycles of
-                       the slower clock after edge ``H + 1``. The receiver then drops beats up to the next
-                       start beat.
-Both                   As both rows above; the flush completes after the later reset ends. A flush that
-                       ``fe_rst_n`` requests counts its framing error only when it starts while the core
-                       is out of reset. A flush that starts while both resets are low counts none, even
-                       when the core leaves reset first, so a power-up with both resets low leaves FLAGS
-                       clear.
+                       pairing entries not yet sent are dropped, and ``dec_rst_n`` resets the decoder
+                       with the core. In the fe domain ``result_axis_tready`` goes low within 5
+                       ``fe_clk`` cycles of edge ``R + 1`` and stays low until the flush completes, at
+                       most 24 cycles of the slower clock after edge ``H + 1``. Beats accepted from edge
+                       ``R`` until the flush completes are dropped. The receiver then drops beats up to
+                       the next start beat.
+Both                   As both rows above; the last flush completes after the later reset ends. A flush
+                       that ``fe_rst_n`` starts counts its framing error only when the core is out of
+                       reset at its start. A flush that starts while both resets are low counts none,
+                       even when the core leaves reset first, so a power-up with both resets low leaves
+                       FLAGS clear. The framing error of a flush that ``fe_rst_n`` starts is counted at
+                       or before edge ``R`` of a core reset that begins before the flush completes, or
+                       not at all, so that core reset clears it and FLAGS and FRAMING_ERRS read 0 after
+                       it.
 =====================  ==================================================================================
 
 The calibration table and the shot log are memories and are not cleared by reset. Configuration registers return to their reset values on ``rst_n``.

@@ -55,7 +55,7 @@ The RTL file list is `rtl/ufd.f` (top module `ufd_top`), and `rtl/ufd_sva.f` add
 | `make coverage` | line, branch and cover-point coverage of the decoder over its tests, against 90 % and every cover point of the test plan |
 | `make mutants` | deliberate test bugs from `dv/mutants/mutants.tsv` (decoder) and `dv/mutants/readout.tsv` (readout block), each applied to a copy of the tree and run against its tests |
 | `make latency` | window latency at p = q = 0.3 % over 100,000 rounds |
-| `make accuracy` | logical failure rate at p = q = 1 % over 10,000 experiments of 33 rounds, against the global decoder |
+| `make accuracy` | logical failure rate at p = q = 1 % over 10,000 experiments of 33 rounds, against the global decoder (the Union-Find decoder of the Decoding specification over all rounds of the experiment as one window with a closed top, without the predecoder, the queue limit or the step limit) |
 | `make synth` | synthesis in the OpenROAD flow on IHP SG13G2 and slow-corner timing of the netlist; `SYNTH_HIERARCHICAL=1` keeps the hierarchy to give figures per unit |
 | `make readout_synth` | the same for the readout block, with its two clocks, hierarchical |
 | `make readout_rate` | the readout block's rate and latency run over 10,000 readouts |
@@ -73,7 +73,7 @@ This tree is release 1.0. `make pnr` passed on it: every net routed, no router D
 | --- | --- | --- | --- |
 | Window latency, 99.9th percentile, p = q = 0.3 %, one round per 64 cycles | 704 cycles at most | 666 cycles (median 254, maximum 886, 100,000 rounds, seed 55) | `make latency` |
 | Cycles with `s_axis_tready` low in that run | 0 | 0 | `make latency` |
-| Logical failure rate against the global decoder, p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 31 against 27 failures, ratio 1.148 (95 % interval of the ratio 0.891 to 1.479) | `make accuracy` |
+| Logical failure rate against the global decoder (the Union-Find decoder of the Decoding specification over all rounds of the experiment as one window with a closed top, without the predecoder, the queue limit or the step limit), p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 31 against 27 failures, ratio 1.148 (95 % interval of the ratio 0.891 to 1.479) | `make accuracy` |
 | Standard cells, flat | under 35,000 | 34,490 (3,592 flip-flops) | `make synth` |
 | SRAM macro bits | under 65,536 | 61,440 (ten macros) | `make synth` |
 | Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +6.45 ns between flops, +7.21 ns from inputs to flops, +8.89 ns from flops to outputs | `make synth` |
