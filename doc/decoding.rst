@@ -97,9 +97,16 @@ The predecoder runs when it is enabled (``PRED_EN``). Distances here count edges
 
 Both rules read the defect set as it was before any match, so their results do not depend on each other.
 
-A matched defect is not removed. It is entered as a finished cluster that does not grow, which later clusters can still reach. Each matched vertex starts with radius ``W`` of its match edge's class (so a neighbor that joins another cluster grows into it at its first step), and each match is queued as a fusion before the first growth step (step 4).
+A matched defect is not removed. It is entered as a finished cluster that does not grow, which later clusters can still reach, and each match is queued as a fusion before the first growth step (step 4).
 
 Without this, a matched defect near the boundary would be erased and a chain of five errors could be completed to a logical error by the decoder. For example, with ``W = 2`` everywhere, five errors joining a defect beside the left boundary with a defect five edges to its right would leave the right defect to reach the right boundary at step 10, while the erased left defect cannot be reached at all. As a cluster of its own, the left defect is reached at step 9, and the chain is corrected.
+
+Matched vertices start with a radius above 0 where the weights allow it, so that other clusters reach them sooner:
+
+* Both ends of a pair match start with radius ``W_min - 1``, where ``W_min`` is the lowest of the three class weights. With every weight at 2 this is radius 1 at each end, as if the two defects had grown one step toward each other.
+* The vertex of a boundary match starts with radius ``W`` of its match edge's class (``W_BOUND``, or ``W_TIME`` for a future edge).
+
+A pair's radius is below the weight of every edge, so none of its edges counts as grown before the vertex is visited. When a later cluster fuses with the pair, the merged cluster is active again, and the first visit of each pair end examines its edges as an unmatched defect's would (step 5). A larger radius would leave edges that count as grown but were never examined, and the pair could then never reach the boundary beside it. A boundary match holds B and never grows again, so its radius only shortens the way of other clusters to it.
 
 3. Seeds and clusters
 ~~~~~~~~~~~~~~~~~~~~~

@@ -64,7 +64,7 @@ Second reading
      - Covered by
    * - With the predecoder erasing its matches, five data errors from a defect beside the left boundary to a defect five edges away leave the far defect to reach the right boundary, which completes a logical error in a distance-11 code.
      - high
-     - Matches are not erased. A matched defect is entered as a finished cluster with the radius of its match edge, its match is applied as a fusion before the first growth step, and a vertex on its first visit examines every edge already long enough, so growing clusters still reach it.
+     - Matches are not erased. A matched defect is entered as a finished cluster with a radius set by its match (Decoding specification, section Predecoder), its match is applied as a fusion before the first growth step, and a vertex on its first visit examines every edge already long enough, so growing clusters still reach it.
      - ``top/case_five_error_chain`` (no logical flip, checked against the injected errors), ``unit/model/five_chain``
    * - A missing TLAST on an experiment's final round drops its final mark, and resynchronization discards the next experiment's first round, so the two experiments merge under one trailer.
      - high
@@ -148,3 +148,25 @@ The other cases held. A transfer with its setup phase in the first cycle with ``
      - medium
      - The reset list is found in three reductions, the last with the reset register's output tied low (Implementation, section Gate-level simulation). The script stops when it finds no reset register or a flop that takes a constant from ``rst_n`` directly.
      - ``make gls``, which also checks the reset register after the last edge with ``rst_n`` low and after the last reset edge
+
+Faults found after release 1.0
+------------------------------
+
+Two faults were found after the release. Accuracy runs on more seeds than the one of ``make accuracy``, and random single-round errors of weight 4 and 5, showed logical errors that the decoder without its predecoder does not make. One-cycle resets placed throughout a decode fired a checker. The new rule for pair matches changes the predecoder only, and it was worked through for every weight from 1 to 3 against the growth rule of the Decoding specification before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Both ends of a pair match started at radius ``W`` of their edge's class. Once a later cluster fused with the pair, each end was first visited with ``r_old = W``, so none of its edges to fresh vertices or to B was examined, and the merged cluster grew across the patch instead of to the boundary beside the pair. Z errors on qubits 67, 99, 101 and 102, or X errors on qubits 20, 30, 50 and 60, were corrected to a logical error.
+     - high
+     - Both ends of a pair start at radius ``W_min - 1``, below the weight of every edge, so the first visit of each end examines its edges as an unmatched defect's would. A boundary match keeps the weight of its edge, because its cluster holds B and never grows again.
+     - ``top/case_pair_revival_x``, ``top/case_pair_revival_z`` (no logical error, checked against the injected errors), ``unit/model/pair_revival``, the status rows of ``unit/extractor/*``, ``unit/growth/matched_pair``, ``make accuracy`` and the same run on seeds 1 to 5
+   * - The commit carry checker was bound with the top-level ``rst_n``, while the units see the reset register one edge later. With ``rst_n`` low at exactly one edge during a commit, the checker cleared its state at that edge, the commit unit still sent a toggle in the next cycle, and the checker reported a toggle before extraction. The cover checker was bound the same way, so its counts ran one cycle ahead of the units around a reset.
+     - low
+     - Both checkers are bound with the reset register, as the top checker already was. The design is unchanged.
+     - ``top/reset_pulse`` (one-cycle resets through window 0, at the end of each basis and at correction toggles, each followed by reset values and a clean experiment)

@@ -89,6 +89,10 @@ reset_beat_first, _second  an input beat offered in the first cycle with ``rst_n
                            for the second, and one first offered in the second is taken at once
 reset_read_at_edge         a read whose access phase ends at the first edge that samples
                            ``rst_n`` low returns CTRL as written
+reset_pulse                one-cycle resets every 7 cycles from the start of window 0 until
+                           after its hand-off, at the end of each basis and after every third
+                           correction toggle, each followed by reset values and a clean
+                           experiment
 regs_map                   ID at every byte offset, writes to read-only registers, CTRL byte
                            lanes, PSLVERR outside the map, CTRL values reaching the decoder
 regs_status                STATUS while an experiment is open and windows wait, and the
@@ -109,6 +113,8 @@ regs_sample_sequence       SEQUENCE_ERRS and the sequence flag, unmarked and fin
                            with no experiment open
 regs_sample_capacity       CAPACITY_ERRS and the capacity flag, aborts at p = 12 %
 case_*                     the directed cases in ``dv/tests/cases``, each named after its file
+case_pair_revival_x, _z    an odd cluster that grows into a predecoder pair beside the
+                           boundary, whose ends must still reach B, one round in each basis
 boundary_tie               lone defects at detectors with two boundary edges, lower code taken
 trailer_race_held, _ready  a one-round experiment within 8 cycles of a last window's hand-off
 made_up_race               a made-up final round within 8 cycles of a window's end, LATENCY_LAST

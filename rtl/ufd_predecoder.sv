@@ -175,12 +175,25 @@ module ufd_predecoder
     end
   end
 
-  // Weights are zero while the predecoder is off, so the rules themselves need no enable
-  logic [RADIUS_W-1:0] weight_space;
+  // Radii are zero while the predecoder is off, so the rules themselves need no enable. Both ends
+  // of a pair start one below the lowest class weight. A higher radius would count their other
+  // edges as grown, and growth would never examine them once a later cluster revives the pair.
+  logic [RADIUS_W-1:0] lowest_weight;
+  logic [RADIUS_W-1:0] weight_pair;
   logic [RADIUS_W-1:0] weight_time;
   logic [RADIUS_W-1:0] weight_bound;
 
-  assign weight_space = cfg.predecoder_en ? class_weight(cfg, CLASS_SPACE) : '0;
+  always_comb begin
+    lowest_weight = class_weight(cfg, CLASS_SPACE);
+    if (class_weight(cfg, CLASS_TIME) < lowest_weight) begin
+      lowest_weight = class_weight(cfg, CLASS_TIME);
+    end
+    if (class_weight(cfg, CLASS_BOUND) < lowest_weight) begin
+      lowest_weight = class_weight(cfg, CLASS_BOUND);
+    end
+  end
+
+  assign weight_pair  = cfg.predecoder_en ? lowest_weight - 1'b1 : '0;
   assign weight_time  = cfg.predecoder_en ? class_weight(cfg, CLASS_TIME) : '0;
   assign weight_bound = cfg.predecoder_en ? class_weight(cfg, CLASS_BOUND) : '0;
 
@@ -259,8 +272,8 @@ module ufd_predecoder
 
     always_comb begin
       case (match_class)
-        MATCH_SPACE: radius = weight_space;
-        MATCH_TIME:  radius = weight_time;
+        MATCH_SPACE: radius = weight_pair;
+        MATCH_TIME:  radius = time_pair ? weight_pair : weight_time;
         MATCH_BOUND: radius = weight_bound;
         default:     radius = '0;
       endcase

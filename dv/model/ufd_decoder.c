@@ -235,6 +235,19 @@ static void drain(struct ufd_decoder *decoder) {
   decoder->queue_count = 0;
 }
 
+/* Both ends of a pair start one below the lowest class weight, so that none of their other
+   edges counts as grown before they are visited */
+static int pair_radius(const struct ufd_decode_params *params) {
+  int lowest = params->weight[UFD_CLASS_SPACE];
+  if (params->weight[UFD_CLASS_TIME] < lowest) {
+    lowest = params->weight[UFD_CLASS_TIME];
+  }
+  if (params->weight[UFD_CLASS_BOUND] < lowest) {
+    lowest = params->weight[UFD_CLASS_BOUND];
+  }
+  return lowest - 1;
+}
+
 /* Pair and boundary matches, read from the defect set as it was before any match */
 static int predecode(struct ufd_decoder *decoder, struct ufd_edge_ref *list, int32_t *weight) {
   const struct ufd_decode_params *params = &decoder->params;
@@ -277,7 +290,7 @@ static int predecode(struct ufd_decoder *decoder, struct ufd_edge_ref *list, int
           far_end(decoder, vertex, near_dir, &edge_class);
           list[matches].vertex = vertex;
           list[matches].dir = near_dir;
-          weight[matches] = params->weight[edge_class];
+          weight[matches] = pair_radius(params);
           matches++;
         }
         continue;

@@ -617,7 +617,7 @@ static void test_timelike_pair(void) {
     CHECK(count_events(UFD_TRACE_ATTACH) == 2, "attaches %d with W_TIME 0", count_events(UFD_TRACE_ATTACH));
   }
 
-  /* predecoder on: pair match named from the lower end, both radii at W_TIME */
+  /* predecoder on: pair match named from the lower end, both radii at W_min - 1 = 1 */
   ufd_model_set_cfg(2, 3, 2, 1);
   CHECK(decode(UFD_BASIS_Z, rows, 22, 1) == 0, "decode aborted");
   CHECK(count_events(UFD_TRACE_MATCH) == 1, "matches");
@@ -640,6 +640,62 @@ static void test_timelike_pair(void) {
   CHECK(decode(UFD_BASIS_Z, rows, 22, 0) == 0, "decode aborted");
   ufd_model_basis_commit(0, frame, &flips, carry);
   CHECK(carry[0] == 0 && carry[1] == 0, "last window carry");
+}
+
+/* A matched pair that a growing cluster reaches, beside the left boundary */
+
+static void test_pair_revival(void) {
+  uint64_t rows[UFD_WINDOW_LAYERS];
+  int grower = vertex_of(0, 16); /* X (3, 3) */
+  int lower = vertex_of(0, 25);  /* X (5, 1), B through NW and SW */
+  int upper = vertex_of(0, 30);  /* X (6, 2) */
+  int between = vertex_of(0, 20); /* X (4, 2) */
+  uint32_t frame[4];
+  uint32_t flips;
+  uint32_t carry[2];
+
+  /*
+   * 25 and 30 form a pair that starts at radius 1, and 16 is two edges from 25. 16 attaches 20
+   * in step 2. In step 3, the first visit of 20 meets 1 + 1 >= 2 toward 25 and queues that
+   * fusion, which revives the pair. In step 4, 25 is visited with r_old = 1 and examines its NW
+   * and SW edges to B (2 + 0 >= 2, 1 + 0 < 2), so the union with B ends growth.
+   */
+  ufd_model_set_cfg(2, 2, 2, 1);
+  memset(rows, 0, sizeof(rows));
+  rows[0] = (UINT64_C(1) << 16) | (UINT64_C(1) << 25) | (UINT64_C(1) << 30);
+  CHECK(decode(UFD_BASIS_X, rows, 1, 0) == 0, "decode aborted");
+  CHECK(count_events(UFD_TRACE_SEED) == 3 && find_event(UFD_TRACE_SEED, 0)->vertex == grower &&
+            find_event(UFD_TRACE_SEED, 1)->vertex == lower && find_event(UFD_TRACE_SEED, 2)->vertex == upper,
+        "seeds");
+  {
+    const struct ufd_trace_event *match = find_event(UFD_TRACE_MATCH, 0);
+    const struct ufd_trace_event *revive = find_event(UFD_TRACE_UNION, 1);
+    const struct ufd_trace_event *boundary = find_event(UFD_TRACE_UNION, 2);
+    const struct ufd_trace_event *second = find_event(UFD_TRACE_QUEUE, 2);
+    CHECK(count_events(UFD_TRACE_MATCH) == 1 && match->vertex == lower && match->dir == UFD_DIR_SE,
+          "pair match");
+    CHECK(steps_run() == 4, "growth ended after %d steps, expected 4", steps_run());
+    CHECK(count_events(UFD_TRACE_UNION) == 3 && count_events(UFD_TRACE_QUEUE) == 3, "%d unions, %d queued",
+          count_events(UFD_TRACE_UNION), count_events(UFD_TRACE_QUEUE));
+    CHECK(revive && revive->vertex == between && revive->dir == UFD_DIR_SW && revive->arg == 0x8,
+          "odd cluster joins the pair");
+    CHECK(boundary && boundary->vertex == lower && boundary->dir == UFD_DIR_NW && boundary->arg == 0x9,
+          "pair end reaches B through NW");
+    CHECK(second && second->vertex == lower && second->dir == UFD_DIR_SW && count_events(UFD_TRACE_DROP) == 1,
+          "SW edge to B queued and dropped");
+  }
+  CHECK(count_events(UFD_TRACE_CORRECTION) == 4 && has_correction(grower, UFD_DIR_SW) &&
+            has_correction(between, UFD_DIR_SW) && has_correction(lower, UFD_DIR_SE) &&
+            has_correction(lower, UFD_DIR_NW),
+        "correction");
+
+  /* qubits 35, 44, 45 and 56, with 44 on column 0 */
+  ufd_model_basis_commit(0, frame, &flips, carry);
+  CHECK(frame[0] == 0 &&
+            frame[1] == ((UINT32_C(1) << 3) | (UINT32_C(1) << 12) | (UINT32_C(1) << 13) | (UINT32_C(1) << 24)) &&
+            frame[2] == 0 && frame[3] == 0,
+        "frame words %08x %08x %08x %08x", frame[0], frame[1], frame[2], frame[3]);
+  CHECK(flips == 1 && carry[0] == 0 && carry[1] == 0, "flips %x carry %x", flips, carry[0]);
 }
 
 /* The five-error chain of the predecoder section */
@@ -1559,6 +1615,8 @@ int ufd_model_selftest(const char *name, int seed) {
     test_boundary_lone();
   } else if (strcmp(name, "timelike_pair") == 0) {
     test_timelike_pair();
+  } else if (strcmp(name, "pair_revival") == 0) {
+    test_pair_revival();
   } else if (strcmp(name, "five_chain") == 0) {
     test_five_chain();
   } else if (strcmp(name, "random_windows") == 0) {

@@ -1056,6 +1056,153 @@ module tb;
     finish_test();
   endtask
 
+  // One-cycle resets through the decode of a window
+
+  int    pulse_runs;
+  int    pulse_toggling;
+  int    pulse_phases[string];
+  string decode_phase;
+
+  // Phase of the basis decode in the cycle before each edge, taken from the scheduler's pulses
+  initial begin
+    bit reset_seen;
+    decode_phase = "idle";
+    reset_seen = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (reset_seen) begin
+        decode_phase = "idle";
+      end else if (dut.ctrl.basis_start || dut.ctrl.extract_start) begin
+        decode_phase = "extraction";
+      end else if (dut.ctrl.scan_start) begin
+        decode_phase = "scan";
+      end else if (dut.ctrl.drain_start) begin
+        decode_phase = "drain";
+      end else if (dut.ctrl.drain_done && dut.ctrl.active_clusters == '0) begin
+        decode_phase = "peel";
+      end else if (dut.ctrl.basis_finish || dut.ctrl.basis_abort) begin
+        decode_phase = "idle";
+      end
+      reset_seen = !rst_n;
+    end
+  end
+
+  // rst_n low at exactly one edge R. A beat can still be taken at R, so the source is emptied at
+  // R + 1, the edge at which the units are reset.
+  task automatic reset_pulse(output bit toggle_after);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    toggle_after = dut.toggle_bus.valid;
+    u_source.flush();
+    reset_release_cycle = cycle_count;
+  endtask
+
+  // The same 33-round experiment each time, up to the first basis start of its window 0
+  task automatic start_pulse_window(output longint handoffs_before);
+    longint start;
+    handoffs_before = dut.u_tb_monitor.handoffs;
+    send_noise_experiment(experiment_seed(32'h500), 33, p_data, q_measure);
+    start = cycle_count;
+    do begin
+      @(posedge clk);
+      if (cycle_count - start > 200_000) fail("window 0 never started");
+    end while (!dut.ctrl.basis_start);
+  endtask
+
+  // After the pulse the store is empty and nothing is left to send, the registers hold their
+  // reset values, and the next experiment matches the model
+  task automatic pulse_and_check(string what);
+    bit toggle_after;
+    if (!pulse_phases.exists(decode_phase)) pulse_phases[decode_phase] = 0;
+    pulse_phases[decode_phase]++;
+    reset_pulse(toggle_after);
+    @(posedge clk);
+    if (!s_axis_tready || m_axis_tvalid || irq) begin
+      fail($sformatf("%s: s_axis_tready %0d m_axis_tvalid %0d irq %0d in the cycle after the reset",
+                     what, s_axis_tready, m_axis_tvalid, irq));
+    end
+    pulse_runs++;
+    if (toggle_after) pulse_toggling++;
+    check_reset_registers(what);
+    check_after_reset(1, 33);
+  endtask
+
+  // Offsets every few cycles from the start of window 0 until past its hand-off, then the ends
+  // of its two bases and right after every third correction toggle, where the commit unit is busy
+  task automatic test_reset_pulse();
+    string phases[4] = '{"extraction", "scan", "drain", "peel"};
+    string counts;
+    int offset;
+    int nth;
+    bit past_window;
+    check_final_syndrome = 1'b1;
+    pulse_runs = 0;
+    pulse_toggling = 0;
+
+    offset = 0;
+    past_window = 1'b0;
+    while (!past_window) begin
+      longint handoffs_before;
+      start_pulse_window(handoffs_before);
+      wait_cycles(offset);
+      past_window = dut.u_tb_monitor.handoffs > handoffs_before;
+      pulse_and_check($sformatf("reset %0d cycles into window 0", offset));
+      offset += 7;
+    end
+
+    // The ends of both bases, where the commit unit applies the basis's frame, flips and carry
+    for (int k = 0; k < 8; k++) begin
+      longint handoffs_before;
+      int ends;
+      start_pulse_window(handoffs_before);
+      ends = 0;
+      while (ends <= k / 4) begin
+        @(posedge clk);
+        if (dut.ctrl.drain_done && dut.ctrl.active_clusters == '0) ends++;
+        if (dut.u_tb_monitor.handoffs != handoffs_before) fail("window 0 handed off early");
+      end
+      wait_cycles(k % 4);
+      pulse_and_check($sformatf("reset %0d cycles after the last drain of basis %0d", k % 4,
+                                k / 4));
+    end
+
+    nth = 1;
+    forever begin
+      longint handoffs_before;
+      int seen;
+      start_pulse_window(handoffs_before);
+      seen = 0;
+      while (seen < nth && dut.u_tb_monitor.handoffs == handoffs_before) begin
+        @(posedge clk);
+        if (dut.toggle_bus.valid) seen++;
+      end
+      if (seen < nth) begin
+        wait_outputs();
+        break;
+      end
+      wait_cycles(nth % 2);
+      pulse_and_check($sformatf("reset at toggle %0d of window 0", nth));
+      nth += 3;
+    end
+
+    // Every phase must have met a reset, and some reset a toggle in flight to the commit unit
+    counts = "";
+    foreach (pulse_phases[name]) begin
+      counts = {counts, $sformatf(", %0d in %s", pulse_phases[name], name)};
+    end
+    $display("%0d one-cycle resets%s, %0d with a toggle in the cycle after", pulse_runs, counts,
+             pulse_toggling);
+    foreach (phases[k]) begin
+      if (!pulse_phases.exists(phases[k])) begin
+        fail($sformatf("no one-cycle reset in phase %s", phases[k]));
+      end
+    end
+    if (pulse_toggling == 0) fail("no one-cycle reset met a correction toggle");
+    finish_test();
+  endtask
+
   // Register tests
 
   task automatic test_regs_map();
@@ -3382,6 +3529,7 @@ module tb;
   `TB_TEST(reset_first_cycle)
   `TB_TEST(reset_release)
   `TB_TEST(reset_read_at_edge)
+  `TB_TEST(reset_pulse)
   `TB_TEST(regs_map)
   `TB_TEST(regs_status)
   `TB_TEST(regs_irq)

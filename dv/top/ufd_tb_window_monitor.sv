@@ -114,8 +114,23 @@ module ufd_tb_window_monitor
     end
   endfunction
 
+  function automatic logic [1:0] field_weight(logic [1:0] field);
+    return (field == 2'd0) ? 2'd1 : field;
+  endfunction
+
+  // Both ends of a pair start one below the lowest class weight, and a boundary or future match
+  // at the weight of its edge
   function automatic logic [1:0] match_radius(int vertex, int dir);
-    return class_weight(ctx.cfg, edge_class(ctx.basis, vertex_t'(vertex), dir_e'(dir)));
+    logic [1:0] lowest;
+    vertex_t far_end;
+    far_end = edge_far_end(ctx.basis, vertex_t'(vertex), dir_e'(dir), ctx.layers);
+    if (far_end == BOUNDARY_VERTEX) begin
+      return class_weight(ctx.cfg, edge_class(ctx.basis, vertex_t'(vertex), dir_e'(dir)));
+    end
+    lowest = field_weight(ctx.cfg.weight_space);
+    if (field_weight(ctx.cfg.weight_time) < lowest) lowest = field_weight(ctx.cfg.weight_time);
+    if (field_weight(ctx.cfg.weight_bound) < lowest) lowest = field_weight(ctx.cfg.weight_bound);
+    return lowest - 2'd1;
   endfunction
 
   function automatic void compare_with_model(bit rtl_aborted);
@@ -191,9 +206,9 @@ module ufd_tb_window_monitor
                      model_aborted, abort_cause));
     end
 
-    // Defects start in a cluster, and matched ones at the weight of their match edge. A model
-    // that overflows the queue with its matches stops listing them, so a defect whose match was
-    // never queued may then carry any radius.
+    // Defects start in a cluster, and matched ones at their match radius. A model that overflows
+    // the queue with its matches stops listing them, so a defect whose match was never queued may
+    // then carry any radius.
     matches_listed = !(model_aborted != 0 && model_steps == 0);
     for (int t = 0; t < int'(ctx.layers); t++) begin
       for (int s = 0; s < int'(DETECTORS); s++) begin

@@ -25,7 +25,7 @@ endmodule
 
 bind ufd_top ufd_commit_carry_checker u_commit_carry_checker (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (reset_n_q),
     .basis_start (ctrl.basis_start),
     .extract_done(ctrl.extract_done),
     .toggle_valid(toggle_bus.valid)

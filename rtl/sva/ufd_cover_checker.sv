@@ -421,7 +421,7 @@ endmodule
 
 bind ufd_top ufd_cover_checker u_cover_checker (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (reset_n_q),
     .round_bus      (round_bus),
     .layer_req_valid(layer_bus.req_valid),
     .layer_req_ready(layer_bus.req_ready),

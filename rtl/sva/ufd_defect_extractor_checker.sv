@@ -13,6 +13,7 @@ module ufd_defect_extractor_checker
     input slot_t                            base_slot,
     input logic        [ LAYER_COUNT_W-1:0] layers,
     input logic                             open_top,
+    input cfg_t                             cfg,
     input logic                             basis_start,
     input logic                             extract_start,
     input logic                             extract_done,
@@ -118,10 +119,17 @@ module ufd_defect_extractor_checker
   assign seed_fire  = seed_valid && seed_ready;
   assign match_fire = match_valid && match_ready;
 
+  // A pair starts at radius 0 when some class weight is 1, and then only its defect bit shows
+  logic pairs_at_zero;
+
+  assign pairs_at_zero = (class_weight(cfg, CLASS_SPACE) == 2'd1) ||
+      (class_weight(cfg, CLASS_TIME) == 2'd1) || (class_weight(cfg, CLASS_BOUND) == 2'd1);
+
   always_comb begin
     for (int unsigned det = 0; det < DETECTORS; det++) begin
       offered_defects[det] = row_status[det].in_cluster;
-      offered_matched[det] = row_status[det].radius != '0;
+      offered_matched[det] = (row_status[det].radius != '0) ||
+          (pairs_at_zero && row_status[det].in_cluster);
     end
   end
 
@@ -322,6 +330,7 @@ bind ufd_defect_extractor ufd_defect_extractor_checker #(
     .base_slot       (ctrl.ctx.base_slot),
     .layers          (ctrl.ctx.layers),
     .open_top        (ctrl.ctx.open_top),
+    .cfg             (ctrl.ctx.cfg),
     .basis_start     (ctrl.basis_start),
     .extract_start   (ctrl.extract_start),
     .extract_done    (ctrl.extract_done),

@@ -32,14 +32,18 @@ module ufd_predecoder_checker
     input det_row_t                        below_others
 );
 
-  logic [RADIUS_W-1:0] weight_space;
+  logic [RADIUS_W-1:0] weight_pair;
   logic [RADIUS_W-1:0] weight_time;
   logic [RADIUS_W-1:0] weight_bound;
+  logic [RADIUS_W-1:0] lowest_weight;
   logic                top_layer;
 
-  assign weight_space = class_weight(cfg, CLASS_SPACE);
   assign weight_time  = class_weight(cfg, CLASS_TIME);
   assign weight_bound = class_weight(cfg, CLASS_BOUND);
+  assign lowest_weight = (class_weight(cfg, CLASS_SPACE) < weight_time) ?
+      ((class_weight(cfg, CLASS_SPACE) < weight_bound) ? class_weight(cfg, CLASS_SPACE) : weight_bound) :
+      ((weight_time < weight_bound) ? weight_time : weight_bound);
+  assign weight_pair  = lowest_weight - 1'b1;
   assign top_layer    = LAYER_COUNT_W'(result_layer) + 1'b1 == layers;
 
   // Step sequence
@@ -150,7 +154,7 @@ module ufd_predecoder_checker
 
     a_radius_is_weight :
     assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && matched |-> result_status[u].radius == weight_space ||
+      result_valid && matched |-> result_status[u].radius == weight_pair ||
                                   result_status[u].radius == weight_time ||
                                   result_status[u].radius == weight_bound);
   end
@@ -197,7 +201,8 @@ module ufd_predecoder_checker
 
   a_name_on_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-    result_valid && picked_one && pick_dir != DIR_NONE |-> radius != '0 && pick_dir != DIR_DOWN);
+    result_valid && picked_one && pick_dir != DIR_NONE |-> result_defects[picked] &&
+                                                            pick_dir != DIR_DOWN);
 
   // A spatial name is either a boundary edge or the lower end of a pair in this layer
   a_spatial_name :
@@ -205,7 +210,8 @@ module ufd_predecoder_checker
     result_valid && picked_one && spatial_name |->
         (near == ufd_graph_pkg::GRAPH_BOUNDARY && radius == weight_bound) ||
         ((pick_dir == DIR_SW || pick_dir == DIR_SE) && near < det_t'(DETECTORS) &&
-         result_status[near].radius == weight_space && radius == weight_space));
+         result_defects[near] && result_status[near].radius == weight_pair &&
+         radius == weight_pair));
 
   a_future_name :
   assert property (@(posedge clk) disable iff (!rst_n)

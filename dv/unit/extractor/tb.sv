@@ -462,6 +462,19 @@ module tb;
     end
   endfunction
 
+  function automatic int unsigned field_weight(logic [1:0] field);
+    return (field == 2'd0) ? 1 : int'(field);
+  endfunction
+
+  // Both ends of a pair start one below the lowest class weight
+  function automatic logic [RADIUS_W-1:0] pair_radius(cfg_t cfg);
+    int unsigned lowest;
+    lowest = field_weight(cfg.weight_space);
+    if (field_weight(cfg.weight_time) < lowest) lowest = field_weight(cfg.weight_time);
+    if (field_weight(cfg.weight_bound) < lowest) lowest = field_weight(cfg.weight_bound);
+    return RADIUS_W'(lowest - 1);
+  endfunction
+
   // Expected values from the reference model
   function automatic void model_expect();
     int                     kind;
@@ -512,11 +525,13 @@ module tb;
     foreach (expected_matches[index]) begin
       near = expected_matches[index].vertex;
       dir = int'(expected_matches[index].dir);
-      weight = class_weight(case_cfg, edge_class(case_basis, near, dir_e'(dir)));
       far = edge_far_end(case_basis, near, dir_e'(dir), LAYER_COUNT_W'(case_layers));
-      expected_rows[near.layer][near.det].radius = weight;
-      if (far != BOUNDARY_VERTEX) begin
-        expected_rows[far.layer][far.det].radius = weight;
+      if (far == BOUNDARY_VERTEX) begin
+        weight = class_weight(case_cfg, edge_class(case_basis, near, dir_e'(dir)));
+        expected_rows[near.layer][near.det].radius = weight;
+      end else begin
+        expected_rows[near.layer][near.det].radius = pair_radius(case_cfg);
+        expected_rows[far.layer][far.det].radius = pair_radius(case_cfg);
       end
     end
   endfunction

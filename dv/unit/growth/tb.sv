@@ -265,6 +265,25 @@ module tb;
     return int'(edge_far_end(case_basis, near, dir_e'(dir), LAYER_COUNT_W'(case_layers)));
   endfunction
 
+  // Match radii: a pair starts one below the lowest class weight, a match to B at the weight of
+  // its edge (boundary, or timelike for a future edge). A field of 0 weighs 1.
+  function automatic int field_weight(int field);
+    return (field == 0) ? 1 : field;
+  endfunction
+
+  function automatic int pair_radius();
+    int lowest;
+    lowest = field_weight(case_weight[0]);
+    for (int field = 1; field < 3; field++) begin
+      if (field_weight(case_weight[field]) < lowest) lowest = field_weight(case_weight[field]);
+    end
+    return lowest - 1;
+  endfunction
+
+  function automatic int boundary_match_radius(int dir);
+    return field_weight(case_weight[(dir == int'(DIR_UP) || dir == int'(DIR_DOWN)) ? 1 : 2]);
+  endfunction
+
   function automatic int count_active();
     int active;
     active = 0;
@@ -977,21 +996,15 @@ module tb;
     end
     while (cursor < trace.size() && trace[cursor].kind == TRACE_MATCH) begin
       event_t item;
-      int weight;
       int far;
       item = trace[cursor];
-      weight = int'(class_weight(
-          cfg_t'({
-            2'(case_weight[0]), 2'(case_weight[1]), 2'(case_weight[2]), case_pred
-          }),
-          edge_class(
-              case_basis, vertex_t'(item.vertex), dir_e'(item.dir))
-      ));
-      rows[item.vertex/64][item.vertex%64].radius = 2'(weight);
-      matched[item.vertex] = 1'b1;
       far = far_end(item.vertex, item.dir);
-      if (far != BOUNDARY) begin
-        rows[far/64][far%64].radius = 2'(weight);
+      matched[item.vertex] = 1'b1;
+      if (far == BOUNDARY) begin
+        rows[item.vertex/64][item.vertex%64].radius = 2'(boundary_match_radius(item.dir));
+      end else begin
+        rows[item.vertex/64][item.vertex%64].radius = 2'(pair_radius());
+        rows[far/64][far%64].radius = 2'(pair_radius());
         matched[far] = 1'b1;
       end
       match_list.push_back(item);
