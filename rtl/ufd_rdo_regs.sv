@@ -1,7 +1,8 @@
 // APB4 register block of the readout core. Register accesses follow the decoder's discipline:
 // the response is captured from the setup phase into flops and presented in the access phase,
 // so they take no wait state. CAL_DATA, SHOT_IQ and SHOT_STATE instead raise a request to the
-// calibration table or the shot log from the setup phase on and hold PREADY low until done.
+// calibration table or the shot log from the setup phase on and hold PREADY low until done,
+// addressed by CAL_ADDR or SHOT_ADDR as it was in the setup cycle.
 module ufd_rdo_regs
   import ufd_rdo_pkg::*;
 (
@@ -98,9 +99,18 @@ module ufd_rdo_regs
   logic     [       FLAG_W-1:0] flag_clear;
   logical_t                     logical;
 
-  logic     [    COUNTER_W-1:0] counter       [COUNTERS];
-  logic     [      COUNT_W-1:0] counter_event [COUNTERS];
+  logic     [    COUNTER_W-1:0] counter            [COUNTERS];
+  logic     [      COUNT_W-1:0] counter_event      [COUNTERS];
   logic     [     COUNTERS-1:0] counter_clear;
+
+  logic                         setup;
+  logic                         access_phase;
+  logic     [CAL_ADDR_BITS-1:0] cal_addr_setup;
+  logic                         cal_in_range_setup;
+  logic     [  SHOT_ADDR_W-1:0] shot_addr_setup;
+  logic     [CAL_ADDR_BITS-1:0] cal_target;
+  logic     [  SHOT_ADDR_W-1:0] shot_target;
+  logic                         cal_addr_in_range;
 
   logic     [   CAL_WORD_W-1:0] cal_word;
   qubit_t                       cal_qubit;
@@ -254,12 +264,33 @@ module ufd_rdo_regs
     end
   end
 
+  // Memory address of the transfer
+  // A core reset clears CAL_ADDR and SHOT_ADDR under a transfer that waits for its memory, and
+  // the master holds that transfer until it asks again after the reset. We copy both registers
+  // in each setup cycle and address the memory from the copy in the access phase. The copy has
+  // no reset because it is read only while a transfer is open.
+  assign setup = psel && !penable;
+  assign access_phase = psel && penable;
+  assign cal_addr_in_range = kind_e'(cal_addr[CAL_ADDR_BITS-1]) == KIND_DATA ?
+      (cal_addr[CAL_WORD_W+:QUBIT_W] < QUBIT_W'(DATA_QUBITS)) :
+      (cal_addr[CAL_WORD_W+:QUBIT_W] < QUBIT_W'(MEASURE_QUBITS));
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      cal_addr_setup     <= cal_addr;
+      cal_in_range_setup <= cal_addr_in_range;
+      shot_addr_setup    <= shot_addr;
+    end
+  end
+
+  assign cal_target = access_phase ? cal_addr_setup : cal_addr;
+  assign cal_in_range = access_phase ? cal_in_range_setup : cal_addr_in_range;
+  assign shot_target = access_phase ? shot_addr_setup : shot_addr;
+
   // Calibration and shot log accesses
-  assign cal_word = cal_addr[CAL_WORD_W-1:0];
-  assign cal_qubit = cal_addr[CAL_WORD_W+:QUBIT_W];
-  assign cal_kind = kind_e'(cal_addr[CAL_ADDR_BITS-1]);
-  assign cal_in_range = (cal_kind == KIND_DATA) ? (cal_qubit < QUBIT_W'(DATA_QUBITS)) :
-      (cal_qubit < QUBIT_W'(MEASURE_QUBITS));
+  assign cal_word = cal_target[CAL_WORD_W-1:0];
+  assign cal_qubit = cal_target[CAL_WORD_W+:QUBIT_W];
+  assign cal_kind = kind_e'(cal_target[CAL_ADDR_BITS-1]);
 
   assign cal_data = (offset == REG_CAL_DATA);
   assign cal_access = cal_data && cal_in_range;
@@ -276,7 +307,7 @@ module ufd_rdo_regs
 
   assign shot.request = rst_n && capture && shot_access;
   assign shot.read_state = (offset == REG_SHOT_STATE);
-  assign shot.addr = shot_addr;
+  assign shot.addr = shot_target;
 
   assign memory_done = cal_access ? table_bus.done : shot.done;
   assign memory_data = cal_access ? table_bus.rdata : shot.rdata;

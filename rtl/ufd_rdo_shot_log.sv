@@ -52,7 +52,9 @@ module ufd_rdo_shot_log
       && (states.kind == kind)
       && (states.group == qubit[QUBIT_W-1:LANE_W])
       && (COUNT_W'(lane) < states.count);
-  assign log_write = enabled && (level != LOG_FULL) && selected;
+  // Gated by the reset register, so a result still in flight when the core reset begins is not
+  // written at the entry after the last one counted
+  assign log_write = rst_n && enabled && (level != LOG_FULL) && selected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -95,7 +95,7 @@ Records fold their flip and error bits into the open experiment. The closing tra
 Register block
 --------------
 
-Register accesses follow the decoder's discipline: the response is captured in the setup phase and presented from flops in the access phase. CAL_DATA, SHOT_IQ and SHOT_STATE raise their request from the setup phase on and hold PREADY low until the table or the shot log answers.
+Register accesses follow the decoder's discipline: the response is captured in the setup phase and presented from flops in the access phase. CAL_DATA, SHOT_IQ and SHOT_STATE raise their request from the setup phase on and hold PREADY low until the table or the shot log answers. The request is addressed by CAL_ADDR or SHOT_ADDR as it was in the setup cycle. We copy both registers in every setup cycle into flops without reset and address the memory from the copy for the rest of the transfer. A transfer that is waiting for its memory when the core is reset is held by the master and asks again after the reset, when the registers have been cleared, so it still reaches the word it was set up for.
 
 Reset
 -----

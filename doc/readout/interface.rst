@@ -215,7 +215,7 @@ A trailer with no entry waiting, or with a round count that differs from its ent
 Registers
 ---------
 
-The APB port follows the decoder's (Interface specification, section Registers): byte addresses with bits 1:0 ignored, ``pprot`` ignored, PSTRB per byte lane on RW registers, PSLVERR with read data 0 and no effect for an address outside the map. ``prdata``, ``pready`` and ``pslverr`` come from flops. The response of a register access is captured in its setup phase and presented in the access phase, with no wait state, and a read returns the value that the register holds in the setup cycle. A write takes effect at the end of its access phase. CAL_DATA, SHOT_IQ and SHOT_STATE are memory accesses with wait states (below).
+The APB port follows the decoder's (Interface specification, section Registers): byte addresses with bits 1:0 ignored, ``pprot`` ignored, PSTRB per byte lane on RW registers, PSLVERR with read data 0 and no effect for an address outside the map. ``prdata``, ``pready`` and ``pslverr`` come from flops. The response of a register access is captured in its setup phase and presented in the access phase, with no wait state, and a read returns the value that the register holds in the setup cycle (Reset gives the one exception, a transfer that a core reset meets). A write takes effect at the end of its access phase. CAL_DATA, SHOT_IQ and SHOT_STATE are memory accesses with wait states (below).
 
 ======  ================  ====  =============================================================
 Offset  Name              Type  Fields
@@ -265,7 +265,7 @@ A lookup has priority on its bank. A table access waits with PREADY low until a 
 Shot log
 ~~~~~~~~
 
-While SHOT_CTRL.ENABLE is set and fewer than 256 entries are logged, every result of qubit SHOT_CTRL.qubit in a readout of kind SHOT_CTRL.kind is logged with its I, Q and state, in order. A write of SHOT_CTRL with ENABLE set clears the log and starts it again with the written qubit and kind, and a write with ENABLE clear stops it. SHOT_IQ and SHOT_STATE read entry SHOT_ADDR with 1 wait state, plus one for each log write that takes the memories first. Entries at or above the logged count read as unspecified values. A result that meets a SHOT_CTRL write in the same cycle is logged under the old setting.
+While SHOT_CTRL.ENABLE is set and fewer than 256 entries are logged, every result of qubit SHOT_CTRL.qubit in a readout of kind SHOT_CTRL.kind is logged with its I, Q and state, in order. A write of SHOT_CTRL with ENABLE set clears the log and starts it again with the written qubit and kind, and a write with ENABLE clear stops it. SHOT_IQ and SHOT_STATE read entry SHOT_ADDR with 1 wait state, plus one for each log write that takes the memories first. An entry keeps what was last logged in it through later logs and resets, and an entry in which nothing has been logged since power-up reads as an unspecified value. A result that meets a SHOT_CTRL write in the same cycle is logged under the old setting.
 
 Errors
 ------
@@ -310,7 +310,7 @@ Trailer and a pairing push in one cycle        the push lands first, so a traile
 Reset
 -----
 
-Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
+Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. A CAL_DATA, SHOT_IQ or SHOT_STATE transfer that is still in its wait states when the core is reset also completes after the reset, within the wait states of Calibration access or Shot log counted from the cycle after edge ``H + 1``. It is carried out on the word that CAL_ADDR or SHOT_ADDR addressed in its setup cycle, although the reset has cleared that register by then. A write that its bank took before the reset is then stored a second time with the same value. Any other register transfer that the core reset meets before it completes is carried out after the reset on the registers as the reset left them, so a read returns what its register holds after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
 
 The crossing FIFO is flushed after a reset of either side. Each reset crosses to the other side as a request and acknowledge handshake that completes even for a one-cycle pulse. While the flush is pending, the side in reset holds its pointer, the other side stops writing or reading, and both pointers are cleared once both sides have acknowledged. Entries in the FIFO are dropped. A reset during a flush joins it, unless its own side has already finished clearing, and then it starts another flush after this one. ``fe_rst_n`` counts a framing error only for a flush that it starts. Flush in progress shows in STATUS bit 20.
 

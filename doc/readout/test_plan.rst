@@ -63,6 +63,14 @@ Tests                             What they cover
 ``no_decoder``                    operation with DECODER_EN clear and no decoder
 ``reset_short_readouts*``         one-cycle core resets while single-beat readouts wait for
                                   admission, then whole experiments
+``reset_cal_*``                   CAL_DATA writes and reads waiting behind lookups when a core
+                                  reset of one to four cycles begins two to four cycles after
+                                  their setup phase, at both clock ratios. Each completes within
+                                  the wait bound counted from edge H + 1 on the word addressed in
+                                  its setup cycle, and every other word keeps its value.
+``reset_shot_*``                  SHOT_IQ and SHOT_STATE reads waiting behind log writes when a
+                                  core reset begins. Each returns the entry at the SHOT_ADDR of
+                                  its setup cycle as it was logged before the reset.
 ================================  ===============================================================
 
 Unit benches

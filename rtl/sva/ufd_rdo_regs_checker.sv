@@ -2,39 +2,42 @@
 module ufd_rdo_regs_checker
   import ufd_rdo_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 10
+    parameter int unsigned COUNTERS = 10,
+    parameter int unsigned CAL_ADDR_BITS = 10
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      psel,
-    input logic                      penable,
-    input logic                      pwrite,
-    input logic   [  APB_ADDR_W-3:0] word_addr,
-    input logic   [  APB_DATA_W-1:0] pwdata,
-    input logic   [APB_DATA_W/8-1:0] pstrb,
-    input logic   [  APB_DATA_W-1:0] prdata,
-    input logic                      pready,
-    input logic                      pslverr,
-    input logic                      irq,
-    input logic   [             2:0] ctrl,
-    input logic   [   COUNTER_W-1:0] counter        [COUNTERS],
-    input logic   [     COUNT_W-1:0] counter_event  [COUNTERS],
-    input logic   [    COUNTERS-1:0] counter_clear,
-    input logic   [      FLAG_W-1:0] flags,
-    input logic   [      FLAG_W-1:0] flag_events,
-    input logic   [      FLAG_W-1:0] irq_enable,
-    input logic                      table_request,
-    input logic                      table_done,
-    input logic                      table_write,
-    input kind_e                     table_kind,
-    input qubit_t                    table_qubit,
-    input logic   [  CAL_WORD_W-1:0] table_word,
-    input logic   [  APB_DATA_W-1:0] table_wdata,
-    input logic   [  APB_DATA_W-1:0] table_wmask,
-    input logic                      shot_request,
-    input logic                      shot_done,
-    input logic                      shot_read_state,
-    input logic   [ SHOT_ADDR_W-1:0] shot_addr
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       psel,
+    input logic                       penable,
+    input logic                       pwrite,
+    input logic   [   APB_ADDR_W-3:0] word_addr,
+    input logic   [   APB_DATA_W-1:0] pwdata,
+    input logic   [ APB_DATA_W/8-1:0] pstrb,
+    input logic   [   APB_DATA_W-1:0] prdata,
+    input logic                       pready,
+    input logic                       pslverr,
+    input logic                       irq,
+    input logic   [              2:0] ctrl,
+    input logic   [    COUNTER_W-1:0] counter        [COUNTERS],
+    input logic   [      COUNT_W-1:0] counter_event  [COUNTERS],
+    input logic   [     COUNTERS-1:0] counter_clear,
+    input logic   [       FLAG_W-1:0] flags,
+    input logic   [       FLAG_W-1:0] flag_events,
+    input logic   [       FLAG_W-1:0] irq_enable,
+    input logic                       table_request,
+    input logic                       table_done,
+    input logic                       table_write,
+    input kind_e                      table_kind,
+    input qubit_t                     table_qubit,
+    input logic   [   CAL_WORD_W-1:0] table_word,
+    input logic   [   APB_DATA_W-1:0] table_wdata,
+    input logic   [   APB_DATA_W-1:0] table_wmask,
+    input logic                       shot_request,
+    input logic                       shot_done,
+    input logic                       shot_read_state,
+    input logic   [  SHOT_ADDR_W-1:0] shot_addr,
+    input logic   [CAL_ADDR_BITS-1:0] cal_register,
+    input logic   [  SHOT_ADDR_W-1:0] shot_register
 );
 
   // Wait states out of reset: a table access waits for its slot and two cycles of answer, a
@@ -47,21 +50,28 @@ module ufd_rdo_regs_checker
   // CTRL out of reset: DECODER_EN set, FEEDBACK_EN and LEAK_VALUE clear
   localparam logic [2:0] CTRL_RESET_VALUE = 3'b100;
 
-  logic               setup;
-  logic               access_wait;
-  logic               table_word_addr;
-  logic               shot_word_addr;
-  logic [ WAIT_W-1:0] waits;
-  logic [ WAIT_W-1:0] wait_limit;
-  logic               capture_lost;
-  logic [ FLAG_W-1:0] flag_write;
-  logic [ FLAG_W-1:0] flags_kept;
-  logic [ FLAG_W-1:0] flags_q;
-  logic [ FLAG_W-1:0] events_q;
-  logic               irq_expected;
-  logic               was_reset;
-  logic               started;
-  logic [COUNT_W-1:0] event_q         [COUNTERS];
+  logic                     setup;
+  logic                     access_wait;
+  logic                     table_word_addr;
+  logic                     shot_word_addr;
+  logic [       WAIT_W-1:0] waits;
+  logic [       WAIT_W-1:0] wait_limit;
+  logic                     capture_lost;
+  logic [       FLAG_W-1:0] flag_write;
+  logic [       FLAG_W-1:0] flags_kept;
+  logic [       FLAG_W-1:0] flags_q;
+  logic [       FLAG_W-1:0] events_q;
+  logic                     irq_expected;
+  logic                     was_reset;
+  logic                     started;
+  logic [      COUNT_W-1:0] event_q               [COUNTERS];
+
+  logic                     setup_seen;
+  logic [CAL_ADDR_BITS-1:0] cal_setup;
+  logic [  SHOT_ADDR_W-1:0] shot_setup;
+  logic [CAL_ADDR_BITS-1:0] cal_expected;
+  logic [  SHOT_ADDR_W-1:0] shot_expected;
+  logic                     cal_expected_in_table;
 
   // The first edge compares against start-up values, so we skip it. The flag is a checker
   // variable set up by the initial block and is never part of the design.
@@ -94,6 +104,24 @@ module ufd_rdo_regs_checker
 
   assign wait_limit = (table_word_addr ? WAIT_W'(TABLE_WAITS) :
       shot_word_addr ? WAIT_W'(SHOT_WAITS) : WAIT_W'(REGISTER_WAITS)) + WAIT_W'(capture_lost);
+
+  // CAL_ADDR and SHOT_ADDR as they were in the setup cycle of the open transfer. The copy is
+  // never reset, because a transfer held over a core reset keeps the address of its setup.
+  initial setup_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (setup) begin
+      setup_seen <= 1'b1;
+      cal_setup  <= cal_register;
+      shot_setup <= shot_register;
+    end
+  end
+
+  assign cal_expected = setup ? cal_register : cal_setup;
+  assign shot_expected = setup ? shot_register : shot_setup;
+  assign cal_expected_in_table = (cal_expected[CAL_ADDR_BITS-1] == 1'(KIND_DATA)) ?
+      (cal_expected[CAL_WORD_W+:QUBIT_W] < QUBIT_W'(DATA_QUBITS)) :
+      (cal_expected[CAL_WORD_W+:QUBIT_W] < QUBIT_W'(MEASURE_QUBITS));
 
   // Flags cleared by a write in the previous cycle, with the byte lanes applied
   always_comb begin
@@ -161,6 +189,20 @@ module ufd_rdo_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) shot_done |-> shot_request);
   a_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) !(table_request && shot_request));
+  a_no_request_in_reset :
+  assert property (@(posedge clk) started && !rst_n |-> !table_request && !shot_request);
+
+  // Memory requests address the word of the setup cycle, also after a core reset
+  a_table_address_of_setup :
+  assert property (@(posedge clk) started && table_request |->
+                   setup_seen && table_word == cal_expected[CAL_WORD_W-1:0]
+                   && table_qubit == cal_expected[CAL_WORD_W+:QUBIT_W]
+                   && table_kind == kind_e'(cal_expected[CAL_ADDR_BITS-1]));
+  a_table_address_in_table :
+  assert property (@(posedge clk) started && table_request |-> cal_expected_in_table);
+  a_shot_address_of_setup :
+  assert property (@(posedge clk) started && shot_request |->
+                   setup_seen && shot_addr == shot_expected);
 
   // Flags: an event sets its flag, which then holds until a write clears it
   a_set_wins :
@@ -189,7 +231,8 @@ module ufd_rdo_regs_checker
 endmodule
 
 bind ufd_rdo_regs ufd_rdo_regs_checker #(
-    .COUNTERS(COUNTERS)
+    .COUNTERS     (COUNTERS),
+    .CAL_ADDR_BITS(CAL_ADDR_BITS)
 ) u_regs_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -221,5 +264,7 @@ bind ufd_rdo_regs ufd_rdo_regs_checker #(
     .shot_request   (shot.request),
     .shot_done      (shot.done),
     .shot_read_state(shot.read_state),
-    .shot_addr      (shot.addr)
+    .shot_addr      (shot.addr),
+    .cal_register   (cal_addr),
+    .shot_register  (shot_addr)
 );
