@@ -310,7 +310,7 @@ Trailer and a pairing push in one cycle        the push lands first, so a traile
 Reset
 -----
 
-Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. A CAL_DATA, SHOT_IQ or SHOT_STATE transfer that is still in its wait states when the core is reset also completes after the reset, within the wait states of Calibration access or Shot log counted from the cycle after edge ``H + 1``. It is carried out on the word that CAL_ADDR or SHOT_ADDR addressed in its setup cycle, although the reset has cleared that register by then. A write that its bank took before the reset is then stored a second time with the same value. Any other register transfer that the core reset meets before it completes is carried out after the reset on the registers as the reset left them, so a read returns what its register holds after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
+Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. A CAL_DATA, SHOT_IQ or SHOT_STATE transfer that the core reset meets before it completes also completes after the reset, within the wait states of Calibration access or Shot log counted from the cycle after edge ``H + 1``. It is carried out on the word that CAL_ADDR or SHOT_ADDR addressed in its setup cycle, although the reset has cleared that register by then, and a CAL_DATA address outside the table answers with PSLVERR as usual. A write that its bank took before the reset is then stored a second time with the same value. The shot log writes no result after edge ``R``. Any other register transfer that the core reset meets before it completes is carried out after the reset on the registers as the reset left them, so a read returns what its register holds after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
 
 The crossing FIFO is flushed after a reset of either side. Each reset crosses to the other side as a request and acknowledge handshake that completes even for a one-cycle pulse. While the flush is pending, the side in reset holds its pointer, the other side stops writing or reading, and both pointers are cleared once both sides have acknowledged. Entries in the FIFO are dropped. A reset during a flush joins it, unless its own side has already finished clearing, and then it starts another flush after this one. ``fe_rst_n`` counts a framing error only for a flush that it starts. Flush in progress shows in STATUS bit 20.
 

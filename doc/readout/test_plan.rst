@@ -71,6 +71,17 @@ Tests                             What they cover
 ``reset_shot_*``                  SHOT_IQ and SHOT_STATE reads waiting behind log writes when a
                                   core reset begins. Each returns the entry at the SHOT_ADDR of
                                   its setup cycle as it was logged before the reset.
+``reset_cal_out_of_range*``,      core resets 0 to 3 cycles after the setup phase of CAL_DATA
+``reset_register_read*``,         accesses outside the table and of CAL_ADDR, SHOT_ADDR, CTRL
+``reset_shot_in_flight*``         and counter transfers. Only a reset at the setup edge holds
+                                  a transfer without wait states. A held table access answers
+                                  with PSLVERR and read data 0 and changes no word, a held read
+                                  returns its register as the reset left it, and a held write
+                                  lands on it. Core resets from 2 cycles before to 13 after a
+                                  logged qubit's result, each with a twin run at the same clock
+                                  phase and no reset, whose SHOT_STATUS shows whether the log
+                                  took the result by edge R. No entry changes except by a
+                                  result logged by then.
 ================================  ===============================================================
 
 Unit benches
