@@ -92,9 +92,12 @@ latency: $(MEASURE_BIN)
 	  +seed=55 $(call RUN_SEED,55) | tee $(BUILD)/latency.log
 	grep -q "TEST PASSED" $(BUILD)/latency.log
 
+# ACCURACY_SEED draws another set of experiments
+ACCURACY_SEED ?= 56
+
 accuracy: $(MEASURE_BIN)
-	set -o pipefail; $(MEASURE_BIN) +test=accuracy +experiments=10000 +p=0.01 +seed=56 \
-	  $(call RUN_SEED,56) | tee $(BUILD)/accuracy.log
+	set -o pipefail; $(MEASURE_BIN) +test=accuracy +experiments=10000 +p=0.01 +seed=$(ACCURACY_SEED) \
+	  $(call RUN_SEED,$(ACCURACY_SEED)) | tee $(BUILD)/accuracy.log
 	grep -q "TEST PASSED" $(BUILD)/accuracy.log
 
 # Rate and latency run of the readout block on its top-level testbench, outside CI; make test runs

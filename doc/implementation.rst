@@ -106,48 +106,48 @@ The report also counts the standard cells of the layout by kind (logic, clock bu
 Layout runs
 -----------
 
-The released tree passed ``make pnr`` in one run of 43 minutes with ``NUM_CORES=8`` on an otherwise idle machine, with the constraints above, a hold margin of 0.20 ns, no setup margin, and the slew and capacitance margins of 30 % and 20 %. The setup and hold columns are the worst over both corners, as the flow reports them per stage. The last row comes from the extracted layout.
+The current tree passed ``make pnr`` in one run of 73 minutes with ``NUM_CORES=4`` on a machine shared with other builds, with the constraints above, a hold margin of 0.20 ns, no setup margin, and the slew and capacitance margins of 30 % and 20 %. The setup and hold columns are the worst over both corners, as the flow reports them per stage. The last row comes from the extracted layout.
 
 ==================  ======  ===========  ========  =======  ==========
 Stage               Cells   Utilisation  Setup ns  Hold ns  Run time s
 ==================  ======  ===========  ========  =======  ==========
-Floorplan           39,600  0.409         6.734    -0.835   13
-Global placement    34,550  0.388         1.716    -0.682   193
-Resizing            34,765  0.390         1.716    -0.682   28
-Clock tree          39,442  0.424         1.208     0.200   60
-Global route        39,559  0.425         0.202     0.200   236
-Final               39,631  0.425         0.371     0.050   137
+Floorplan           39,886  0.411         6.121    -0.835   20
+Global placement    34,773  0.389         0.846    -0.680   176
+Resizing            35,007  0.391         1.560    -0.680   46
+Clock tree          39,831  0.426         1.129     0.200   81
+Global route        39,949  0.427         0.371     0.178   441
+Final               40,031  0.427         0.416     0.032   164
 ==================  ======  ===========  ========  =======  ==========
 
-The hold repair after the clock tree found 3,788 endpoints short of the margin and inserted 4,295 delay cells, and the one after global routing found 13 and inserted 20. Detailed routing took 30 minutes and ended with no DRC and no antenna violation.
+The hold repair after the clock tree found 3,798 endpoints short of the margin and inserted 4,447 delay cells, and the one after global routing found 13 and inserted 14. Detailed routing ended with no DRC and no antenna violation.
 
 ==================================  ===========================================
-Figure                              Released run
+Figure                              Current run
 ==================================  ===========================================
-Standard cells                      39,631 (29,734 logic, 382 clock, 4,315
-                                    hold, 88 antenna, 5,112 tie)
-Utilisation                         0.425 (cells alone 0.273 of the rows)
-Setup slack, slow and fast          +0.371 ns, +8.183 ns
-Hold slack, slow and fast           +0.322 ns, +0.050 ns
-Worst slew against its limit        0.531 ns of 0.595 ns (slow), 0.231 ns of
+Standard cells                      40,031 (29,974 logic, 377 clock, 4,461
+                                    hold, 107 antenna, 5,112 tie)
+Utilisation                         0.427 (cells alone 0.276 of the rows)
+Setup slack, slow and fast          +0.416 ns, +8.409 ns
+Hold slack, slow and fast           +0.303 ns, +0.032 ns
+Worst slew against its limit        0.498 ns of 0.595 ns (slow), 0.335 ns of
                                     0.380 ns (fast), both at an SRAM data pin
 Transition violations               0 at each corner
-Clock insertion, slow               0.822 to 1.121 ns
-Clock insertion, fast               0.402 to 0.571 ns
+Clock insertion, slow               0.916 to 1.137 ns
+Clock insertion, fast               0.442 to 0.569 ns
 Router DRC and antenna violations   0 and 0
 Unrouted nets                       0
 Ports without both delays           0
 Unconstrained endpoints             0
 ==================================  ===========================================
 
-The extracted tree lies inside the range of ``clk_io``, with its earliest fast-corner sink 0.052 ns above the lower bound and its latest slow-corner sink 0.079 ns below the upper one. The global-route estimates were 0.17 ns pessimistic for setup and 0.15 ns optimistic for hold at the fast corner, where three quarters of the hold margin went.
+The extracted tree lies inside the range of ``clk_io``, with its earliest fast-corner sink 0.092 ns above the lower bound and its latest slow-corner sink 0.063 ns below the upper one. The global-route estimates were 0.045 ns pessimistic for setup and 0.146 ns optimistic for hold at the fast corner, where three quarters of the hold margin went.
 
-Thirty endpoints end with less than 1 ns of setup slack at the slow corner, and every one of their worst paths starts at the basis bit of the scheduler's context register (``u_scheduler.ctrl.ctx``). They end at the address, data and enable pins of the forest's vertex table, the forest's path-splitting queue and its write-data register, the enables of the window store macros and the extractor's request register, with the least slack (+0.371 ns) at a vertex-table address pin. The basis is set before ``basis_start`` and held to the end of the basis, but it is timed as a one-cycle path from one flop to logic across the whole die. Copies of the context next to each unit would shorten these paths. Synthesis merges flops with equal inputs, so the copies need a kept module of their own, and that is left for a later change.
+The worst setup path at the slow corner (+0.416 ns) starts at the scheduler's context register (``u_scheduler.ctrl.ctx``) and ends at an address pin of the forest's vertex table. In the layout of the 1.0 RTL, the thirty endpoints with less than 1 ns of setup slack all had their worst path from the basis bit of that register. They ended at the address, data and enable pins of the forest's vertex table, the forest's path-splitting queue and its write-data register, the enables of the window store macros and the extractor's request register. The basis is set before ``basis_start`` and held to the end of the basis, but it is timed as a one-cycle path from one flop to logic across the whole die. Copies of the context next to each unit would shorten these paths. Synthesis merges flops with equal inputs, so the copies need a kept module of their own, and that is left for a later change.
 
 Earlier runs
 ~~~~~~~~~~~~
 
-Four earlier runs routed cleanly but missed. The first, on a tree of 36,025 cells with the platform's wire RC, missed hold and gave the fitted wire RC and the range of ``clk_io``. Two runs of the tree before the reset and the APB response were registered missed setup at the slow corner, the better by 0.266 ns on the growth row register (about 30 levels from the candidate read pointer of the growth issue unit) and on the APB read path from ``psel`` and ``paddr`` to ``prdata``, and the other, with a setup margin of 0.20 ns, by 0.557 ns. The setup margin was dropped after it. The first run of the released RTL met setup (+0.324 ns) and hold (+0.075 ns at the fast corner) but failed the transition check on 56 pins of output port nets, up to 1.315 ns against the 1.0 ns limit. The last slew repair had seen those nets at 1.00 ns with the global-route estimates, and the extraction put them about 30 % higher, which the slew margin now covers.
+The 1.0 RTL passed ``make pnr`` in 43 minutes with ``NUM_CORES=8`` (39,631 cells, setup +0.371 ns slow, hold +0.050 ns fast). Four runs before it routed cleanly but missed. The first, on a tree of 36,025 cells with the platform's wire RC, missed hold and gave the fitted wire RC and the range of ``clk_io``. Two runs of the tree before the reset and the APB response were registered missed setup at the slow corner, the better by 0.266 ns on the growth row register (about 30 levels from the candidate read pointer of the growth issue unit) and on the APB read path from ``psel`` and ``paddr`` to ``prdata``, and the other, with a setup margin of 0.20 ns, by 0.557 ns. The setup margin was dropped after it. The first run of the 1.0 RTL met setup (+0.324 ns) and hold (+0.075 ns at the fast corner) but failed the transition check on 56 pins of output port nets, up to 1.315 ns against the 1.0 ns limit. The last slew repair had seen those nets at 1.00 ns with the global-route estimates, and the extraction put them about 30 % higher, which the slew margin now covers.
 
 Gate-level simulation
 ---------------------
@@ -167,6 +167,6 @@ The default experiment is seed 2, six rounds at p = q = 1 %. It has 24 input bea
 Result
 ~~~~~~
 
-``make gls`` passes on the netlist of ``make synth`` of the released tree (34,490 cells). The reset register is found, and 1,188 of the 3,592 flops have a constant next state under the registered reset. All of them hold their reset values after edge 8 and after edge 9, every control output is known in each of the 615 cycles, 15 of 15 output beats match the model, and every register read matches with the wait states of the specification. ``make gls_pnr`` passes on the routed netlist of the released run (39,543 cells, since the flow leaves the 88 antenna diodes out of it), with the same 1,188 reset flops, 615 cycles and 15 of 15 beats.
+``make gls`` passes on the netlist of ``make synth`` of the current tree (34,776 cells). The reset register is found, and 1,188 of the 3,592 flops have a constant next state under the registered reset. All of them hold their reset values after edge 8 and after edge 9, every control output is known in each of the 615 cycles, 15 of 15 output beats match the model, and every register read matches with the wait states of the specification. ``make gls_pnr`` passes on the routed netlist of the current run (39,924 cells, since the flow leaves the 107 antenna diodes out of it), with the same 1,188 reset flops, 615 cycles and 15 of 15 beats.
 
 An earlier netlist of the scheduler left ``u_scheduler.head_ptr[0]`` unknown after reset in just this way, and ``m_axis_tvalid`` then became unknown in cycle 51. In the RTL the reset branch sets that pointer whatever the other signals are, so the unknown came from the way synthesis built the logic and not from the RTL. The current netlist builds it differently, and no RTL change was made for it. Because the cause lies in how synthesis restructures the logic, it can come back with any netlist, and the reset check above reports it by flop name. We confirmed that by planting exactly that logic on ``u_scheduler.head_ptr[0]`` in a copy of the netlist: the check reported that flop and the run failed, although all 15 output beats of this short experiment still matched.

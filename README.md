@@ -67,43 +67,43 @@ CI runs `bash .ci/run`, which checks its tools, installs missing Debian build pa
 
 ## Results
 
-This tree is release 1.0. `make pnr` passed on it: every net routed, no router DRC or antenna violation, no negative setup or hold slack and no transition violation at the slow and fast corners, with a minimum and a maximum delay on every port. Every figure below was measured on this tree with the make target in its row. Not run on it: the seed sweeps outside CI that the test plan describes, and the netlist-equivalence and signoff DRC and LVS checks of the PDK, which are no part of `make pnr`.
+This tree is release 1.0 with its predecoder's pair rule mended (Decoding specification, section Predecoder). `make pnr` passed on it: every net routed, no router DRC or antenna violation, no negative setup or hold slack and no transition violation at the slow and fast corners, with a minimum and a maximum delay on every port. Every figure below was measured on this tree with the make target in its row. Not run on it: the seed sweeps outside CI that the test plan describes, and the netlist-equivalence and signoff DRC and LVS checks of the PDK, which are no part of `make pnr`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Window latency, 99.9th percentile, p = q = 0.3 %, one round per 64 cycles | 704 cycles at most | 666 cycles (median 254, maximum 886, 100,000 rounds, seed 55) | `make latency` |
+| Window latency, 99.9th percentile, p = q = 0.3 %, one round per 64 cycles | 704 cycles at most | 662 cycles (median 254, maximum 797, 100,000 rounds, seed 55) | `make latency` |
 | Cycles with `s_axis_tready` low in that run | 0 | 0 | `make latency` |
-| Logical failure rate against the global decoder (the Union-Find decoder of the Decoding specification over all rounds of the experiment as one window with a closed top, without the predecoder, the queue limit or the step limit), p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 31 against 27 failures, ratio 1.148 (95 % interval of the ratio 0.891 to 1.479) | `make accuracy` |
-| Standard cells, flat | under 35,000 | 34,490 (3,592 flip-flops) | `make synth` |
+| Logical failure rate against the global decoder (see `make accuracy` above), p = q = 1 %, 10,000 experiments of 33 rounds | ratio 1.15 at most | 25 against 27 failures on seed 56, ratio 0.926 (95 % interval 0.832 to 1.030). On seeds 1 to 5: 25 against 24, 25 against 25, 26 against 26, 19 against 18 and 27 against 31, ratios 1.042, 1.000, 1.000, 1.056 and 0.871 | `make accuracy`, and `make accuracy ACCURACY_SEED=1` to `5` |
+| Standard cells, flat | under 35,000 | 34,776 (3,592 flip-flops) | `make synth` |
 | SRAM macro bits | under 65,536 | 61,440 (ten macros) | `make synth` |
-| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +6.45 ns between flops, +7.21 ns from inputs to flops, +8.89 ns from flops to outputs | `make synth` |
+| Setup slack at the slow corner, 64 MHz, ideal clock, before placement | 0 ns or more | +5.81 ns between flops, +7.21 ns from inputs to flops, +8.77 ns from flops to outputs | `make synth` |
 | Ports without a minimum and a maximum delay, unconstrained endpoints, paths from an input to an output | 0 each | 0, 0 and 0 | `make synth` |
 | Formal proofs | all pass | 6 of 6, unbounded | `make formal` |
 | Line and branch coverage of the RTL | 90 % each, every cover point | 98.3 % lines, 97.2 % branches, 58 of 58 cover points hit | `make coverage` |
 | Mutants | 30 killed, at most two waived | 28 of 30 killed, 2 waived with their reason | `make mutants` |
 | Tests | all pass | 199 of 200 pass; the other is the listed known failure below | `make test` |
-| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | passed in 43 minutes: setup +0.371 ns slow and +8.183 ns fast, hold +0.322 ns slow and +0.050 ns fast, no transition violation against the 1.0 ns limit, clock insertion 0.822 to 1.121 ns slow and 0.402 to 0.571 ns fast (inside the 0.35 to 1.20 ns range of `clk_io`), 0 DRC and 0 antenna violations. The layout holds 39,631 cells, 4,315 of them hold cells and 5,112 tie cells. | `make pnr` |
-| Gate-level test | passes, control outputs known after reset | passes: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle on, the APB reads take the wait states of the specification, and all 1,188 flops that reset sets hold their values | `make gls` |
-| Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (39,543 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,188 flops that reset sets hold their values | `make gls_pnr` |
+| Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | passed in 73 minutes: setup +0.416 ns slow and +8.409 ns fast, hold +0.303 ns slow and +0.032 ns fast, no transition violation against the 1.0 ns limit, clock insertion 0.916 to 1.137 ns slow and 0.442 to 0.569 ns fast (inside the 0.35 to 1.20 ns range of `clk_io`), 0 DRC and 0 antenna violations. The layout holds 40,031 cells, 4,461 of them hold cells and 5,112 tie cells. | `make pnr` |
+| Gate-level test | passes, control outputs known after reset | passes on the netlist of the cell row: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle on, the APB reads take the wait states of the specification, and all 1,188 flops that reset sets hold their values | `make gls` |
+| Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (39,924 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,188 flops that reset sets hold their values | `make gls_pnr` |
 
 The latency and accuracy figures were measured on the top-level testbench, which also checks every record and frame against the reference model. `make test` runs both measurements at a smaller size (5,000 rounds and 1,000 experiments).
 
-Cells and flip-flops per unit, from a hierarchical run of the same tree (`make synth SYNTH_HIERARCHICAL=1`, 29,270 cells in all). Without the hierarchy, ABC buffers across unit boundaries, which is most of the difference to the flat total.
+Cells and flip-flops per unit, from a hierarchical run of the same tree (`make synth SYNTH_HIERARCHICAL=1`, 29,346 cells in all). Without the hierarchy, ABC buffers across unit boundaries, which is most of the difference to the flat total.
 
 | Unit | Cells | Flip-flops |
 | --- | --- | --- |
-| growth, with its issue unit | 10,673 | 1,317 |
-| predecoder | 4,140 | 247 |
-| forest, with its edge decoder | 3,440 | 386 |
+| growth, with its issue unit | 10,649 | 1,317 |
+| predecoder | 4,235 | 247 |
+| forest, with its edge decoder | 3,442 | 386 |
 | output unit | 1,971 | 333 |
 | commit | 1,823 | 311 |
-| register block | 1,682 | 266 |
+| register block | 1,695 | 266 |
 | peel unit, with its edge decoder | 1,361 | 156 |
 | ingest | 1,323 | 272 |
 | defect extractor without the predecoder | 1,190 | 145 |
-| scheduler | 962 | 130 |
-| fusion queue | 474 | 48 |
-| window store | 225 | 15 |
+| scheduler | 959 | 130 |
+| fusion queue | 475 | 48 |
+| window store | 227 | 15 |
 
 ## Readout block
 
@@ -140,11 +140,11 @@ Not run yet on this block: coverage, a gate-level test and a layout.
 | Issue | Reason or state |
 | --- | --- |
 | `top/reset_peel_seed` fails on its own trigger | The test resets the block at a seed that finds the peel unit busy. Seeds are written to the peel unit as they fire, during extraction, when it has no walk to do, so the event never comes and the test's watchdog ends it. It stays in the suite as a listed known failure. `top/reset_peel_union` covers a reset with the peel unit busy. |
-| Thirty endpoints keep less than 1 ns of setup slack after routing | In the released layout, 30 endpoints end with +0.371 to +1.0 ns at the slow corner, and every one of their worst paths starts at the basis bit of the scheduler's context register, which is held for a whole basis but timed as a one-cycle path across the die. They end at the forest's vertex-table pins, its path-splitting queue and write-data register, the window store's enables and the extractor's request register. Copies of the context next to each unit would shorten them, but synthesis merges flops with equal inputs, so the copies need a kept module of their own, which this release does not have (Implementation, section Layout runs). |
-| The fast-corner hold slack of the layout is small | Hold is met at +0.050 ns at the fast corner. The global-route estimates that the last hold repair works against were 0.15 ns optimistic there, which took three quarters of the 0.20 ns margin. |
+| The worst setup paths of the layout start at the scheduler's context register | The slow-corner setup slack of the layout is +0.416 ns, on a path from the scheduler's context register (`u_scheduler.ctrl.ctx`) to a vertex-table pin of the forest. In the layout of the 1.0 RTL, all 30 endpoints below +1.0 ns had their worst path from the basis bit of that register, which is held for a whole basis but timed as a one-cycle path across the die. They ended at the forest's vertex-table pins, its path-splitting queue and write-data register, the window store's enables and the extractor's request register. The endpoints of the current layout were not counted again. Copies of the context next to each unit would shorten them, but synthesis merges flops with equal inputs, so the copies need a kept module of their own, which this release does not have (Implementation, section Layout runs). |
+| The fast-corner hold slack of the layout is small | Hold is met at +0.032 ns at the fast corner. The global-route estimates that the last hold repair works against were 0.146 ns optimistic there (+0.178 ns at global route), which took three quarters of the 0.20 ns margin. |
 | Some top-level tests hold only under their listed settings | Seed sweeps outside CI found three tests that fail on their own premise with other settings, while every output beat still matched the model. The race tests calibrate their offsets without input gaps and miss distances of their sweep with `+gap`. `reset_phase` waits for more events than its traffic makes when `reset_nth` is set high. `capacity` below p = 7 % need not abort a basis, which it requires. |
-| The accuracy ratio is close to its limit | With about 30 failures per 10,000 experiments, the two rates cannot be told apart (the 95 % interval of the ratio spans about 0.9 to 1.5), and the CI-size run of 1,000 experiments is a weak gate. |
-| The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this tree is 510 cells. |
+| The accuracy run is a weak gate | With about 25 failures per 10,000 experiments, one run tells the two rates apart only roughly (ratios of 0.87 to 1.06 over six seeds), and the CI-size run of 1,000 experiments gates even less. |
+| The flat cell count moves by a few hundred cells with small RTL changes | ABC's mapping and buffering change with names and with unrelated units. The margin of this tree is 224 cells. |
 | The step-63 and tree-walk limits are never reached at the top level | Growth always reaches B long before step 63 with weights of 3 at most. Both aborts are tested at unit level (lowered limit in the model, a forced cyclic tree in the peel testbench). |
 | A window that waits 2^20 cycles or more reports its latency modulo 2^20 | The scheduler's cycle stamps are 20 bits wide. Below that the latency registers saturate at 65,535, as the interface specification states. Such a wait needs the output stalled for over 16 ms. |
 | One hazard of the review cases was not reached | In `top/top_layer_match` the last predecoder match is always accepted a cycle before `extract_done`, so a match accepted in the `extract_done` cycle itself never occurred. |
