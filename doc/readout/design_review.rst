@@ -86,3 +86,21 @@ The interface specification changed the plan in several places (a framing entry 
      - ``rdo_top/framing_start_inside``, ``rdo_top/rate``
 
 The reviewer also found that an experiment reopened by a sequence error after a core reset, in reset mode 1, takes ``o(-1) = 0`` and could report a trusted result. Experiments opened by a sequence error now carry no raw parity (``rdo_top/sequence_outside``, ``rdo_top/sequence_data_outside``).
+
+Faults found in the implemented block
+-------------------------------------
+
+These faults were found after the block was built, by tests and by power-up sweeps in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CAL_ADDR is 0x2B2 and a CAL_DATA write waits behind lookups. Two to four cycles after its setup phase, ``rst_n`` is low for one to four cycles, and the master holds the transfer. After the reset the write lands on entry 0 word 0, because the register block addressed the table from the live CAL_ADDR, which the reset had cleared. Held reads return entry 0 word 0, held shot log reads entry 0 of the log, and an out-of-range CAL_DATA held at the reset edge writes entry 0 word 0 without PSLVERR.
+     - high
+     - The register block copies CAL_ADDR, its range check and SHOT_ADDR in every setup cycle into flops without reset and addresses the memories from the copy for the rest of the transfer. The shot log takes no result after edge ``R``. The Reset section gives the outcome.
+     - ``rdo_top/reset_cal_*``, ``rdo_top/reset_shot_*``, ``rdo_top/reset_cal_out_of_range*``, ``rdo_top/reset_register_read*``, ``rdo_top/reset_shot_in_flight*``, and the register checker's assertions that every request carries the address of its setup cycle

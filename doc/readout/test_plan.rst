@@ -60,6 +60,17 @@ Tests                             What they cover
 ``reset_owed``                    a core reset with trailers owed
 ``first_access_*``                each reset alone in mid-traffic, then a transfer on every port
                                   in the first cycle after it ends
+``power_up_*``                    both resets low from time 0 for 1, 2 or 6 cycles, released
+                                  together, rst_n first or fe_rst_n first, at three clock ratios
+                                  and over 56 power-up states. Exactly one flush follows, seen on
+                                  TREADY and STATUS bit 20 within its bound, FLAGS and every
+                                  counter read 0, and readouts then match the model. Calibration
+                                  words read before any write must differ, so a run that did not
+                                  start from a random state fails.
+``reset_fe_then_core*``,          fe_rst_n pulses of 1 to 3 cycles, idle and with a readout in
+``reset_fe_alone*``               flight, each followed 0 to 12 cycles after it ends by a core
+                                  reset of 1 to 4 cycles. FLAGS and FRAMING_ERRS read 0 once both
+                                  have ended. The pulse alone counts exactly one framing error.
 ``no_decoder``                    operation with DECODER_EN clear and no decoder
 ``reset_short_readouts*``         one-cycle core resets while single-beat readouts wait for
                                   admission, then whole experiments

@@ -11,6 +11,7 @@ dv/rdo_top/rdo_tests_traffic.sv
 dv/rdo_top/rdo_tests_errors.sv
 dv/rdo_top/rdo_tests_regs.sv
 dv/rdo_top/rdo_tests_reset.sv
+dv/rdo_top/rdo_tests_power_up.sv
 dv/rdo_top/rdo_tests_memory_reset.sv
 dv/rdo_top/rdo_tests_reset_transfers.sv
 dv/rdo_top/rdo_tests_mutants.sv

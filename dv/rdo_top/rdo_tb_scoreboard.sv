@@ -65,6 +65,7 @@ package rdo_tb_scoreboard_pkg;
 
     // Checks and measurements
     bit                       check_latency;
+    bit                       feed_cut_at_reset;
     bit                       trace;
     bit                       fe_reset_before;
     int                       cut_damaged;
@@ -108,6 +109,7 @@ package rdo_tb_scoreboard_pkg;
       sync_due = 0;
       powered = 0;
       check_latency = 0;
+      feed_cut_at_reset = 0;
       feedback_checked = 0;
       rounds_checked = 0;
       logical_checked = 0;
@@ -878,7 +880,10 @@ package rdo_tb_scoreboard_pkg;
         if (!event_item.applied) begin
           case (event_item.kind)
             EV_READOUT: begin
-              if (event_item.readout.ended && !event_item.readout.uncertain) begin
+              // A flush that ended before the core reset may have sent the cut readout's
+              // round, so with feed_cut_at_reset its feedback beats give its results
+              if (event_item.readout.ended &&
+                  (!event_item.readout.uncertain || feed_cut_at_reset)) begin
                 feed_readout(event_item.readout, 0);
               end else begin
                 feed_readout(event_item.readout, 1);
