@@ -81,7 +81,7 @@ This tree is release 1.0 with its predecoder's pair rule mended (Decoding specif
 | Formal proofs | all pass | 6 of 6, unbounded | `make formal` |
 | Line and branch coverage of the RTL | 90 % each, every cover point | 98.3 % lines, 97.2 % branches, 58 of 58 cover points hit | `make coverage` |
 | Mutants | 30 killed, at most two waived | 28 of 30 killed, 2 waived with their reason | `make mutants` |
-| Tests | all pass | 199 of 200 pass; the other is the listed known failure below | `make test` |
+| Tests | all pass | 203 of 204 pass; the other is the listed known failure below | `make test` |
 | Layout at 64 MHz, both corners | every net routed, no DRC or antenna violation, no negative slack | passed in 73 minutes: setup +0.416 ns slow and +8.409 ns fast, hold +0.303 ns slow and +0.032 ns fast, no transition violation against the 1.0 ns limit, clock insertion 0.916 to 1.137 ns slow and 0.442 to 0.569 ns fast (inside the 0.35 to 1.20 ns range of `clk_io`), 0 DRC and 0 antenna violations. The layout holds 40,031 cells, 4,461 of them hold cells and 5,112 tie cells. | `make pnr` |
 | Gate-level test | passes, control outputs known after reset | passes on the netlist of the cell row: one experiment of 6 rounds matches the model beat for beat, every control output is known from the first cycle on, the APB reads take the wait states of the specification, and all 1,188 flops that reset sets hold their values | `make gls` |
 | Gate-level test of the routed netlist | passes | passes on the netlist of the run in the layout row (39,924 cells without its antenna diodes): the same experiment matches beat for beat, and all 1,188 flops that reset sets hold their values | `make gls_pnr` |
@@ -122,7 +122,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Readout tests | all pass | 61 of 62 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other is a listed known failure | `make test` |
+| Readout tests | all pass | 141 of 164 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other 23 are the listed known failures of the power-up flush (Known issues) | `make test` |
 | System test with the released decoder | all pass | 15 of 15 pass. Logical failures against the prepared logical value: 0 of 380 experiments at p = q = 0.3 % and 1 %, 5 of 100 at 2 % | `make test` |
 | Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
 | Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
@@ -152,6 +152,6 @@ Not run yet on this block: coverage, a gate-level test and a layout.
 | The top-level APB master drives the bus with blocking assignments one time unit after the edge | With nonblocking assignments at the edge, PSEL was seen low in the second setup phase of back-to-back transfers under Verilator. The cause was not found in small examples. The block's side was not affected, and the unit bench and the gate-level bench drive back-to-back transfers without it. |
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
 | Readout: the cell target is missed | `make readout_synth` gives 42,906 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
-| Readout: power-up flags can depend on the initial state | The crossing FIFO's handshake phases are not reset (the resets are their inputs). From some power-up states a second flush for the front end reaches the core after it has left reset and counts a framing error. `rdo_top/reg_reset_seed855` is the listed known failure (also seeds 358 and 398 of a sweep). |
+| Readout: a power-up can run a second flush and count a framing error | The crossing FIFO's handshake phase and pending flops are not reset (the resets are their inputs). From some power-up states a second flush for the front end runs after the core has left reset, which the Reset table of the readout interface specification rules out, and most such states count a framing error. `rdo_top/reg_reset_seed855` and 22 of the 74 `rdo_top/power_up_*` runs are listed known failures, each from one of the power-up states 325, 358, 398 and 855. A four-state simulation of the RTL from X also leaves the control outputs unknown through a power-up, so the block is not ready for the netlist's release check. |
 | Readout: seven mutants survive | R01, R02, R07, R15, R18 and R22 change an unused sink's parity, widen a part-select or a loop past what is read, or write a slot that the next statement overwrites. A Yosys equivalence run by hand (`equiv_make`, `equiv_simple -seq 2`, `equiv_induct -seq 2` on the whole flattened top, mutated against original) proved each of the six equivalent, but that is no eqy or mcy proof in the flow (eqy on the whole top did not finish in time). R05 selects past the top of a 120-bit vector, which slang and Yosys reject and Verilator reads as zero, so it survives its tests. The receiver, lane, round assembler and register block stay out of `make mutants` until these are settled; R04 is killed by the `reset_short_readouts` tests. |
 | Readout: the crossing FIFO's proof is bounded | 20 steps of free-running clocks, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. Simulation and the proof treat each synchronizer as exactly two flops. |
