@@ -88,6 +88,53 @@ package rdo_tests_memory_reset_pkg;
       env.scoreboard.cal_addr = live;
     endfunction
 
+    // Edges of the reset seen by a held transfer, and its completion
+    virtual function void note_reset();
+      held.reset = env.vif.clk_cycle;
+    endfunction
+
+    virtual function void mirror_held(bit [7:0] address, bit [31:0] data, bit [3:0] strobe,
+                                      bit [31:0] mirror_address);
+      mirror_write(mirror_address, data, strobe);
+    endfunction
+
+    task watch_transfer(bit is_write, bit [7:0] address, bit [31:0] data, bit [3:0] strobe,
+                        bit [31:0] mirror_address, longint give_up);
+      while (held.done < 0 || held.reset_end < 0) begin
+        @(posedge env.vif.clk);
+        if (!env.vif.rst_n && held.reset < 0) note_reset();
+        if (env.vif.rst_n && held.reset >= 0 && held.reset_end < 0) begin
+          held.reset_end = env.vif.clk_cycle;
+        end
+        if (held.done < 0) begin
+          if (env.vif.pready) begin
+            held.done  = env.vif.clk_cycle;
+            held.data  = env.vif.prdata;
+            held.error = env.vif.pslverr;
+            if (is_write && held.data != 0) begin
+              rdo_log::fail($sformatf("PRDATA %h in the access phase of a write", held.data));
+            end
+            if (is_write && !held.error) mirror_held(address, data, strobe, mirror_address);
+            #1;
+            env.apb.idle_bus();
+            env.apb.aligned_time = longint'($time);
+            env.apb.accesses++;
+            env.apb.locked = 0;
+          end else if (env.vif.prdata != 0 || env.vif.pslverr) begin
+            rdo_log::fail($sformatf(
+                          "PRDATA %h PSLVERR %0d with PREADY low", env.vif.prdata, env.vif.pslverr
+                          ));
+          end else if (env.vif.clk_cycle > give_up) begin
+            rdo_log::fail($sformatf(
+                          "transfer to %h: PREADY still low %0d cycles after its setup",
+                          address,
+                          env.vif.clk_cycle - held.setup
+                          ));
+          end
+        end
+      end
+    endtask
+
     // One transfer with rst_n sampled low first at edge setup + offset, low for the given
     // cycles. The master holds the transfer until PREADY, across the reset.
     task held_access(bit is_write, bit [7:0] address, bit [31:0] data, bit [3:0] strobe,
@@ -124,39 +171,7 @@ package rdo_tests_memory_reset_pkg;
           env.core_reset(cycles);
         end
         begin
-          while (held.done < 0 || held.reset_end < 0) begin
-            @(posedge env.vif.clk);
-            if (!env.vif.rst_n && held.reset < 0) held.reset = env.vif.clk_cycle;
-            if (env.vif.rst_n && held.reset >= 0 && held.reset_end < 0) begin
-              held.reset_end = env.vif.clk_cycle;
-            end
-            if (held.done < 0) begin
-              if (env.vif.pready) begin
-                held.done  = env.vif.clk_cycle;
-                held.data  = env.vif.prdata;
-                held.error = env.vif.pslverr;
-                if (is_write && held.data != 0) begin
-                  rdo_log::fail($sformatf("PRDATA %h in the access phase of a write", held.data));
-                end
-                if (is_write && !held.error) mirror_write(mirror_address, data, strobe);
-                #1;
-                env.apb.idle_bus();
-                env.apb.aligned_time = longint'($time);
-                env.apb.accesses++;
-                env.apb.locked = 0;
-              end else if (env.vif.prdata != 0 || env.vif.pslverr) begin
-                rdo_log::fail(
-                    $sformatf(
-                    "PRDATA %h PSLVERR %0d with PREADY low", env.vif.prdata, env.vif.pslverr));
-              end else if (env.vif.clk_cycle > give_up) begin
-                rdo_log::fail($sformatf(
-                              "transfer to %h: PREADY still low %0d cycles after its setup",
-                              address,
-                              env.vif.clk_cycle - held.setup
-                              ));
-              end
-            end
-          end
+          watch_transfer(is_write, address, data, strobe, mirror_address, give_up);
         end
       join
       if (held.reset != held.setup + longint'(offset)) begin

@@ -37,6 +37,16 @@ package rdo_tests_reset_transfers_pkg;
       reset_ps = 0;
     endfunction
 
+    virtual function void note_reset();
+      held.reset = env.vif.clk_cycle;
+      reset_ps   = longint'($time);
+    endfunction
+
+    virtual function void mirror_held(bit [7:0] address, bit [31:0] data, bit [3:0] strobe,
+                                      bit [31:0] mirror_address);
+      mirror(address, data, strobe, mirror_address);
+    endfunction
+
     // One transfer with rst_n sampled low first at edge setup + offset, for any offset from 0.
     // The setup phase is driven one cycle late so that the reset can start ahead of it.
     task placed_access(bit is_write, bit [7:0] address, bit [31:0] data, bit [3:0] strobe,
@@ -80,42 +90,7 @@ package rdo_tests_reset_transfers_pkg;
           end
           #1;
           env.vif.penable = 1;
-          while (held.done < 0 || held.reset_end < 0) begin
-            @(posedge env.vif.clk);
-            if (!env.vif.rst_n && held.reset < 0) begin
-              held.reset = env.vif.clk_cycle;
-              reset_ps   = longint'($time);
-            end
-            if (env.vif.rst_n && held.reset >= 0 && held.reset_end < 0) begin
-              held.reset_end = env.vif.clk_cycle;
-            end
-            if (held.done < 0) begin
-              if (env.vif.pready) begin
-                held.done  = env.vif.clk_cycle;
-                held.data  = env.vif.prdata;
-                held.error = env.vif.pslverr;
-                if (is_write && held.data != 0) begin
-                  rdo_log::fail($sformatf("PRDATA %h in the access phase of a write", held.data));
-                end
-                if (is_write && !held.error) mirror(address, data, strobe, mirror_address);
-                #1;
-                env.apb.idle_bus();
-                env.apb.aligned_time = longint'($time);
-                env.apb.accesses++;
-                env.apb.locked = 0;
-              end else if (env.vif.prdata != 0 || env.vif.pslverr) begin
-                rdo_log::fail(
-                    $sformatf(
-                    "PRDATA %h PSLVERR %0d with PREADY low", env.vif.prdata, env.vif.pslverr));
-              end else if (env.vif.clk_cycle > give_up) begin
-                rdo_log::fail($sformatf(
-                              "transfer to %h: PREADY still low %0d cycles after its setup",
-                              address,
-                              env.vif.clk_cycle - held.setup
-                              ));
-              end
-            end
-          end
+          watch_transfer(is_write, address, data, strobe, mirror_address, give_up);
         end
       join
       if (held.reset != held.setup + longint'(offset)) begin
