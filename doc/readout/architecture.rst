@@ -47,7 +47,7 @@ Crossing
 
 The crossing FIFO (``ufd_rdo_cdc_fifo``) holds eight entries in flops written on ``fe_clk``. Each side keeps a Gray pointer with one wrap bit, and each pointer crosses to the other side through a ``ufd_sync`` pair. The write side is full when its pointer equals the synchronized read pointer with the two top bits inverted, and the read side is empty when its pointer equals the synchronized write pointer. ``wr_ready`` and ``rd_valid`` are registered from the next pointer value, so one write per ``fe_clk`` cycle and one read per ``clk`` cycle are possible. The head entry is registered into ``rd_data`` on ``clk``, loaded only from a slot whose write pointer has already crossed. That slot cannot change while it is read, so the storage read is the one path that crosses without a synchronizer.
 
-A reset of either side flushes the FIFO. Each side steps through four phases, and the phase itself crosses to the other side as a two-bit Gray code through its own ``ufd_sync``.
+A reset of either side flushes the FIFO. Each side steps through four phases, and the phase itself crosses to the other side as a two-bit Gray code through its own ``ufd_sync``. Each side also sends an up flag through a one-bit ``ufd_sync``. The flag drops at the first edge that samples the side's reset and rises two edges after the reset ends, one edge after any phase change that the reset made.
 
 =======  ====  =====================================================================
 Phase    Code  The side
@@ -57,16 +57,19 @@ run      00    moves entries, and leaves on its own reset or when the other side
 request  01    has stopped and holds its pointer, until it sees the other side in
                request or clear
 clear    11    has cleared its pointer (on entry), and leaves once its own reset has
-               ended, the other side is in clear or done, and the other side's
-               pointer reads zero
-done     10    waits until the other side is no longer in clear, then returns to run
+               ended, the other side is up and in clear or done, and the other
+               side's pointer reads zero
+done     10    waits until the other side is up and no longer in clear, then returns
+               to run
 =======  ====  =====================================================================
 
-So a side clears its pointer only after the other side has stopped using it, and runs again only after the other side has cleared its own pointer. A reset that arrives in request or clear joins the flush under way. One that arrives in done is remembered and starts a new flush straight after, because the other side may already be running again. The handshake state is not cleared by the side resets: a reset is an input to the handshake, which is what lets a one-cycle pulse complete. ``wr_flushing`` and ``rd_flushing`` are registered and stay high from the first edge that samples the reset (or the other side's request) until the side is back in run. ``rd_cut`` pulses for one ``clk`` cycle when the read side enters request because of the write side while not in reset itself, in the cycle after the last possible read, and reads stay blocked until the flush ends.
+So a side clears its pointer only after the other side has stopped using it, and runs again only after the other side has cleared its own pointer and left reset. Neither side can finish a flush while the other is in reset, so the flush always ends after the later reset. A reset that arrives in request or clear joins the flush under way. One that starts in done is remembered as a pending flush, which starts straight after this one because the other side may already be running again. While both resets stay low for three edges the pending flush is dropped, because the flush under way then covers both resets. The phase registers are not cleared by the side resets: a reset is an input to the handshake, which is what lets a one-cycle pulse complete. ``wr_flushing`` and ``rd_flushing`` are registered and stay high from the first edge that samples the reset (or the other side's request) until the side is back in run. ``rd_cut`` pulses for one ``clk`` cycle when the read side, running out of reset with no flush pending and ``rd_flushing`` low, enters request because of the write side. It comes in the cycle after the last possible read, and reads stay blocked until the flush ends.
 
-For example, a one-cycle ``fe_rst_n`` pulse puts the write side in request at edge F + 1. The core sees it two or three ``clk`` edges later, raises ``rd_cut`` and clears its pointer a cycle after that. The write side clears its own pointer once it sees the core's request, and each remaining step costs one synchronizer delay on the receiving side. In the unit testbench the flush ended at most 10 cycles of the slower clock after a reset of one side alone, and at most 14 after the later of two overlapping resets, against the 24 of the specification. ``wr_flushing`` rose at most 3 ``fe_clk`` cycles after edge R + 1 of a core reset.
+At power-up the phases, pending flags, up flags and synchronizers hold arbitrary values. With both resets low together for five edges of each clock (five cycles of the slower clock, since the clock ratio is below two) every such state ends in exactly one flush, which completes after the later reset and reports no cut. Fewer edges are not enough, because each synchronizer must refill from the other side's reset before a side can tell a real request from a stale one. In a four-state simulation an unknown phase takes the done branch of the phase logic and stays in done until the other side is up, so the RTL leaves reset with known outputs. A gate-level netlist does not resolve this way: the phase logic holds an unknown phase, and resolving it in reset would need a phase to move backward, which a stale view of the other side can mistake for progress. The release check of the netlist therefore needs a known power-up value in the two phase registers.
 
-Every signal that crosses is a Gray pointer or a Gray-coded phase, so it changes by one bit per edge of its own clock and the far side sees either the old or the new value. The one multi-bit change, the pointer clear, happens only while the other side is in a phase that ignores that pointer. A pointer is cleared at the same edge as its phase moves to clear, so once a side sees the other in clear or done, each synchronized pointer bit only moves toward zero, and reading zero means the clear has fully arrived. The synchronizer flops are not reset, because a reset value would show the far side as idle and empty for two cycles, long enough for the handshake to act on it.
+For example, a one-cycle ``fe_rst_n`` pulse puts the write side in request at edge F + 1. The core sees it two or three ``clk`` edges later, raises ``rd_cut`` at the next edge and clears its pointer a cycle after that. With ``S`` the ``clk`` edge after which the read side first sees the request, ``rd_cut`` is high from edge ``S + 1`` and the framing error reaches FLAGS and FRAMING_ERRS at edge ``S + 7``. The write side clears its own pointer once it sees the core's request, and each remaining step costs one synchronizer delay on the receiving side. In the unit testbench the flush ended at most 10 cycles of the slower clock after a reset of one side alone, and at most 13 after the later of two overlapping resets, against the 24 of the specification. ``wr_flushing`` rose at most 3 ``fe_clk`` cycles after edge R + 1 of a core reset.
+
+Every signal that crosses is a Gray pointer, a Gray-coded phase or an up flag, so it changes by one bit per edge of its own clock and the far side sees either the old or the new value. Phases only ever move forward, so a side's view of the other is never older than the phase it last acted on. The one multi-bit change, the pointer clear, happens only while the other side is in a phase that ignores that pointer. A pointer is cleared at the same edge as its phase moves to clear, so once a side sees the other in clear or done, each synchronized pointer bit only moves toward zero, and reading zero means the clear has fully arrived. The synchronizer flops are not reset, because a reset value would show the far side as idle and empty for two cycles, long enough for the handshake to act on it.
 
 Discriminator
 -------------

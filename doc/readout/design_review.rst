@@ -104,3 +104,7 @@ These faults were found after the block was built, by tests and by power-up swee
      - high
      - The register block copies CAL_ADDR, its range check and SHOT_ADDR in every setup cycle into flops without reset and addresses the memories from the copy for the rest of the transfer. The shot log takes no result after edge ``R``. The Reset section gives the outcome.
      - ``rdo_top/reset_cal_*``, ``rdo_top/reset_shot_*``, ``rdo_top/reset_cal_out_of_range*``, ``rdo_top/reset_register_read*``, ``rdo_top/reset_shot_in_flight*``, and the register checker's assertions that every request carries the address of its setup cycle
+   * - Every flop starts at a random value, both resets are low for six core cycles and released together, and no beat is offered. From a few power-up states (the write side in done with its pending flag, the read side in clear) a second flush starts after the core has left reset and counts a framing error, so FLAGS reads 1.
+     - medium
+     - Each side sends an up flag that drops with its reset and rises two edges after it, and a side leaves clear or done only while the other side is up. A debt of a second flush is dropped once both resets have been low together for three edges, and the core counts a cut only from a clean run. The handshake still steps only forward. A power-up needs both resets low together for five cycles of the slower clock.
+     - ``unit/rdo_cdc_fifo/power_up_*`` (every phase and pending combination forced), the proof ``formal/rdo_cdc_power_up``, ``rdo_top/power_up_*``, ``rdo_top/reg_reset_seed855``. Six ``rdo_top/power_up_*`` runs with one- or two-cycle resets still fail and are listed.

@@ -1,8 +1,8 @@
 # Bounded at 20 steps of the free clocks, so at most 10 rising edges of each clock. The clocks
 # toggle freely, which covers every ratio and phase, and the storage starts with arbitrary
 # contents. The harness covers are reached by step 17: a complete flush, and a tagged entry
-# dropped by a flush with the next tagged entry read after it. Depth 24 also passed, in 190 s
-# against 66 s here, which left too little room under the 300 s limit of make formal.
+# dropped by a flush with the next tagged entry read after it. Depth 24 also passed, in 65 s
+# against 26 s here.
 # k-induction lacks invariants for the synchronizer stages, and PDR does not finish within
 # the time limit.
 [options]

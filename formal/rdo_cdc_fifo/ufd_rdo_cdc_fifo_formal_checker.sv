@@ -11,11 +11,13 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     input logic             wr_clear,
     input logic [      1:0] wr_phase,
     input logic             wr_pending,
+    input logic             wr_up,
     input logic [PTR_W-1:0] wr_gray,
     input logic [      1:0] rd_phase_seen,
     input logic [PTR_W-1:0] rd_gray_seen,
     input logic [      1:0] rd_phase_meta,
     input logic [PTR_W-1:0] rd_gray_meta,
+    input logic             rd_up_seen,
     input logic             rd_clk,
     input logic             rd_rst_n,
     input logic             rd_valid,
@@ -25,11 +27,13 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     input logic             rd_clear,
     input logic [      1:0] rd_phase,
     input logic             rd_pending,
+    input logic             rd_up,
     input logic [PTR_W-1:0] rd_gray,
     input logic [      1:0] wr_phase_seen,
     input logic [PTR_W-1:0] wr_gray_seen,
     input logic [      1:0] wr_phase_meta,
-    input logic [PTR_W-1:0] wr_gray_meta
+    input logic [PTR_W-1:0] wr_gray_meta,
+    input logic             wr_up_seen
 );
 
   localparam logic [1:0] RUN = 2'b00;
@@ -69,16 +73,25 @@ module ufd_rdo_cdc_fifo_formal_checker #(
   logic             rd_in_reset_before;
   logic             rd_run_before;
   logic             rd_peer_start_before;
+  logic             wr_pending_before;
+  logic             rd_pending_before;
+  logic             wr_left_allowed;
+  logic             rd_left_allowed;
+  logic             rd_clean_before;
 
   initial wr_edge = 1'b0;
   initial rd_edge = 1'b0;
 
   always_ff @(posedge wr_clk) begin
-    wr_edge            <= 1'b1;
-    wr_phase_before    <= wr_phase;
-    wr_gray_before     <= wr_gray;
+    wr_edge <= 1'b1;
+    wr_phase_before <= wr_phase;
+    wr_gray_before <= wr_gray;
     wr_cleared_at_edge <= wr_clear;
     wr_in_reset_before <= !wr_rst_n;
+    wr_pending_before <= wr_pending;
+    wr_left_allowed    <= (wr_phase == CLEAR) ? (wr_rst_n && rd_up_seen && (rd_gray_seen == '0) &&
+        ((rd_phase_seen == CLEAR) || (rd_phase_seen == DONE))) :
+        (rd_up_seen && (rd_phase_seen != CLEAR));
   end
 
   always_ff @(posedge rd_clk) begin
@@ -90,6 +103,11 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     rd_run_before <= (rd_phase == RUN) && rd_rst_n;
     rd_peer_start_before <= (rd_phase == RUN) && rd_rst_n && !rd_flushing &&
         ((wr_phase_seen == REQUEST) || (wr_phase_seen == CLEAR));
+    rd_pending_before <= rd_pending;
+    rd_left_allowed <= (rd_phase == CLEAR) ? (rd_rst_n && wr_up_seen && (wr_gray_seen == '0) &&
+        ((wr_phase_seen == CLEAR) || (wr_phase_seen == DONE))) :
+        (wr_up_seen && (wr_phase_seen != CLEAR));
+    rd_clean_before <= !rd_flushing && !rd_pending;
   end
 
   logic [PTR_W-1:0] occupancy;
@@ -112,7 +130,15 @@ module ufd_rdo_cdc_fifo_formal_checker #(
         assert (wr_gray == wr_gray_before);
       end
       if (wr_in_reset_before) begin
-        assert (wr_flushing && !wr_ready);
+        assert (wr_flushing && !wr_ready && !wr_up);
+      end
+      // Leaving clear or done needs the read side out of reset
+      if ((wr_phase_before == CLEAR && wr_phase == DONE) ||
+          (wr_phase_before == DONE && wr_phase == RUN)) begin
+        assert (wr_left_allowed);
+      end
+      if (!wr_pending_before && wr_pending) begin
+        assert (wr_in_reset_before && (wr_phase_before == DONE));
       end
     end
     if (rd_edge) begin
@@ -126,10 +152,17 @@ module ufd_rdo_cdc_fifo_formal_checker #(
         assert (rd_gray == rd_gray_before);
       end
       if (rd_in_reset_before) begin
-        assert (rd_flushing && !rd_valid);
+        assert (rd_flushing && !rd_valid && !rd_up);
+      end
+      if ((rd_phase_before == CLEAR && rd_phase == DONE) ||
+          (rd_phase_before == DONE && rd_phase == RUN)) begin
+        assert (rd_left_allowed);
+      end
+      if (!rd_pending_before && rd_pending) begin
+        assert (rd_in_reset_before && (rd_phase_before == DONE));
       end
       if (rd_cut) begin
-        assert (rd_run_before && (rd_phase == REQUEST));
+        assert (rd_run_before && (rd_phase == REQUEST) && rd_clean_before);
       end
       if (rd_peer_start_before) begin
         assert (rd_cut);

@@ -57,11 +57,13 @@ module ufd_rdo_cdc_fifo_harness (
       .wr_clear     (u_fifo.wr_clear),
       .wr_phase     (u_fifo.wr_phase_q),
       .wr_pending   (u_fifo.wr_pending_q),
+      .wr_up        (u_fifo.wr_up_q),
       .wr_gray      (u_fifo.wr_gray_q),
       .rd_phase_seen(u_fifo.rd_phase_seen),
       .rd_gray_seen (u_fifo.rd_gray_seen),
       .rd_phase_meta(u_fifo.u_rd_phase_sync.meta_q),
       .rd_gray_meta (u_fifo.u_rd_gray_sync.meta_q),
+      .rd_up_seen   (u_fifo.rd_up_seen),
       .rd_clk       (rd_clk),
       .rd_rst_n     (rd_rst_n),
       .rd_valid     (rd_valid),
@@ -71,11 +73,13 @@ module ufd_rdo_cdc_fifo_harness (
       .rd_clear     (u_fifo.rd_clear),
       .rd_phase     (u_fifo.rd_phase_q),
       .rd_pending   (u_fifo.rd_pending_q),
+      .rd_up        (u_fifo.rd_up_q),
       .rd_gray      (u_fifo.rd_gray_q),
       .wr_phase_seen(u_fifo.wr_phase_seen),
       .wr_gray_seen (u_fifo.wr_gray_seen),
       .wr_phase_meta(u_fifo.u_wr_phase_sync.meta_q),
-      .wr_gray_meta (u_fifo.u_wr_gray_sync.meta_q)
+      .wr_gray_meta (u_fifo.u_wr_gray_sync.meta_q),
+      .wr_up_seen   (u_fifo.wr_up_seen)
   );
 
   // Start idle and empty, before the first edge of either clock. The storage keeps arbitrary
@@ -105,6 +109,10 @@ module ufd_rdo_cdc_fifo_harness (
       assume (u_fifo.wr_phase_seen == '0 && u_fifo.rd_phase_seen == '0);
       assume (u_fifo.u_wr_phase_sync.meta_q == '0 && u_fifo.u_rd_phase_sync.meta_q == '0);
       assume (!wr_ready && !wr_flushing && !rd_valid && !rd_flushing && !rd_cut);
+      assume (u_fifo.wr_up_q && u_fifo.wr_up_early_q && u_fifo.rd_up_q && u_fifo.rd_up_early_q);
+      assume (u_fifo.wr_age_q == '0 && u_fifo.rd_age_q == '0);
+      assume (u_fifo.wr_up_seen && u_fifo.u_wr_up_sync.meta_q);
+      assume (u_fifo.rd_up_seen && u_fifo.u_rd_up_sync.meta_q);
     end
   end
 

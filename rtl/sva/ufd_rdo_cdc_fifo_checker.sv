@@ -10,9 +10,12 @@ module ufd_rdo_cdc_fifo_checker #(
     input logic             wr_fire,
     input logic             wr_clear,
     input logic [      1:0] wr_phase,
+    input logic             wr_pending,
+    input logic             wr_up,
     input logic [PTR_W-1:0] wr_gray,
     input logic [      1:0] rd_phase_seen,
     input logic [PTR_W-1:0] rd_gray_seen,
+    input logic             rd_up_seen,
     input logic             rd_clk,
     input logic             rd_rst_n,
     input logic             rd_valid,
@@ -21,9 +24,12 @@ module ufd_rdo_cdc_fifo_checker #(
     input logic             rd_fire,
     input logic             rd_clear,
     input logic [      1:0] rd_phase,
+    input logic             rd_pending,
+    input logic             rd_up,
     input logic [PTR_W-1:0] rd_gray,
     input logic [      1:0] wr_phase_seen,
-    input logic [PTR_W-1:0] wr_gray_seen
+    input logic [PTR_W-1:0] wr_gray_seen,
+    input logic             wr_up_seen
 );
 
   localparam logic [1:0] RUN = 2'b00;
@@ -32,6 +38,9 @@ module ufd_rdo_cdc_fifo_checker #(
   localparam logic [1:0] DONE = 2'b10;
   localparam logic [PTR_W-1:0] FULL_FLIP = PTR_W'(3) << (PTR_W - 2);
   localparam logic [PTR_W-1:0] CAPACITY = PTR_W'(DEPTH);
+
+  // Edges of each clock that both resets must be low together for a power-up
+  localparam int unsigned POWER_UP_EDGES = 5;
 
   function automatic logic [1:0] phase_after(logic [1:0] phase);
     case (phase)
@@ -108,8 +117,20 @@ module ufd_rdo_cdc_fifo_checker #(
   a_wr_leave_clear :
   assert property (@(posedge wr_clk) disable iff (power_up)
     (wr_phase == CLEAR) ##1 (wr_phase == DONE) |-> $past(
-      wr_rst_n && (rd_gray_seen == '0) && ((rd_phase_seen == CLEAR) || (rd_phase_seen == DONE))
+      wr_rst_n && rd_up_seen && (rd_gray_seen == '0) &&
+      ((rd_phase_seen == CLEAR) || (rd_phase_seen == DONE))
   ));
+  a_wr_leave_done :
+  assert property (@(posedge wr_clk) disable iff (power_up)
+    (wr_phase == DONE) ##1 (wr_phase == RUN) |-> $past(
+      rd_up_seen && (rd_phase_seen != CLEAR)
+  ));
+  a_wr_pending_from_reset :
+  assert property (@(posedge wr_clk) disable iff (power_up) !wr_pending ##1 wr_pending |-> $past(
+      !wr_rst_n && (wr_phase == DONE)
+  ));
+  a_wr_up_after_reset :
+  assert property (@(posedge wr_clk) disable iff (power_up) !wr_rst_n |=> !wr_up);
   a_wr_flushing_after_reset :
   assert property (@(posedge wr_clk) disable iff (power_up) !wr_rst_n |=> wr_flushing && !wr_ready);
   a_wr_flushing_not_ready :
@@ -147,8 +168,20 @@ module ufd_rdo_cdc_fifo_checker #(
   a_rd_leave_clear :
   assert property (@(posedge rd_clk) disable iff (power_up)
     (rd_phase == CLEAR) ##1 (rd_phase == DONE) |-> $past(
-      rd_rst_n && (wr_gray_seen == '0) && ((wr_phase_seen == CLEAR) || (wr_phase_seen == DONE))
+      rd_rst_n && wr_up_seen && (wr_gray_seen == '0) &&
+      ((wr_phase_seen == CLEAR) || (wr_phase_seen == DONE))
   ));
+  a_rd_leave_done :
+  assert property (@(posedge rd_clk) disable iff (power_up)
+    (rd_phase == DONE) ##1 (rd_phase == RUN) |-> $past(
+      wr_up_seen && (wr_phase_seen != CLEAR)
+  ));
+  a_rd_pending_from_reset :
+  assert property (@(posedge rd_clk) disable iff (power_up) !rd_pending ##1 rd_pending |-> $past(
+      !rd_rst_n && (rd_phase == DONE)
+  ));
+  a_rd_up_after_reset :
+  assert property (@(posedge rd_clk) disable iff (power_up) !rd_rst_n |=> !rd_up);
   a_rd_flushing_after_reset :
   assert property (@(posedge rd_clk) disable iff (power_up) !rd_rst_n |=> rd_flushing && !rd_valid);
   a_rd_flushing_not_valid :
@@ -164,6 +197,10 @@ module ufd_rdo_cdc_fifo_checker #(
   ) == RUN) && $past(
       rd_rst_n
   ));
+  a_rd_cut_from_clean_run :
+  assert property (@(posedge rd_clk) disable iff (power_up) rd_cut |-> $past(
+      !rd_flushing && !rd_pending
+  ));
   a_rd_cut_stops_reads :
   assert property (@(posedge rd_clk) disable iff (power_up) rd_cut |-> rd_flushing && !rd_valid);
   a_rd_cut_single :
@@ -172,6 +209,88 @@ module ufd_rdo_cdc_fifo_checker #(
   assert property (@(posedge rd_clk) disable iff (power_up)
     (rd_phase == RUN) && rd_rst_n && ((wr_phase_seen == REQUEST) || (wr_phase_seen == CLEAR))
         && !rd_flushing |=> rd_cut);
+
+  // After both resets have been low together for a power-up, exactly one flush runs on each side
+  // and the read side reports no cut, until either reset falls again after both have risen. Each
+  // side samples the other side's reset directly, which is fine in a checker, and also closes the
+  // window when its view of the other side drops, because a one-cycle reset of the other side can
+  // fall between its edges.
+  logic [2:0] both_low_wr_q;
+  logic [2:0] both_low_rd_q;
+  logic       power_up_done;
+  logic       after_power_up_wr_q;
+  logic       after_power_up_rd_q;
+  logic       released_wr_q;
+  logic       released_rd_q;
+  logic       wr_flushing_q;
+  logic       rd_flushing_q;
+  logic       wr_flush_ended_q;
+  logic       rd_flush_ended_q;
+
+  // The window is closed at the start, before any power-up has been seen. These monitors use
+  // plain always blocks because of this initial value.
+  initial begin
+    after_power_up_wr_q = 1'b0;
+    after_power_up_rd_q = 1'b0;
+  end
+
+  assign power_up_done = (both_low_wr_q == 3'(POWER_UP_EDGES)) &&
+      (both_low_rd_q == 3'(POWER_UP_EDGES));
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n && !rd_rst_n) begin
+      both_low_wr_q <= (both_low_wr_q == 3'(POWER_UP_EDGES)) ? both_low_wr_q : both_low_wr_q + 1'b1;
+    end else begin
+      both_low_wr_q <= '0;
+    end
+    wr_flushing_q <= wr_flushing;
+    if (power_up_done) begin
+      after_power_up_wr_q <= 1'b1;
+      released_wr_q       <= 1'b0;
+      wr_flush_ended_q    <= 1'b0;
+    end else if (released_wr_q && (!wr_rst_n || !rd_rst_n || !rd_up_seen)) begin
+      after_power_up_wr_q <= 1'b0;
+    end else if (after_power_up_wr_q && wr_rst_n && rd_rst_n && rd_up_seen) begin
+      released_wr_q <= 1'b1;
+      if (wr_flushing_q && !wr_flushing) begin
+        wr_flush_ended_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (!wr_rst_n && !rd_rst_n) begin
+      both_low_rd_q <= (both_low_rd_q == 3'(POWER_UP_EDGES)) ? both_low_rd_q : both_low_rd_q + 1'b1;
+    end else begin
+      both_low_rd_q <= '0;
+    end
+    rd_flushing_q <= rd_flushing;
+    if (power_up_done) begin
+      after_power_up_rd_q <= 1'b1;
+      released_rd_q       <= 1'b0;
+      rd_flush_ended_q    <= 1'b0;
+    end else if (released_rd_q && (!wr_rst_n || !rd_rst_n || !wr_up_seen)) begin
+      after_power_up_rd_q <= 1'b0;
+    end else if (after_power_up_rd_q && wr_rst_n && rd_rst_n && wr_up_seen) begin
+      released_rd_q <= 1'b1;
+      if (rd_flushing_q && !rd_flushing) begin
+        rd_flush_ended_q <= 1'b1;
+      end
+    end
+  end
+
+  a_power_up_no_cut :
+  assert property (@(posedge rd_clk) after_power_up_rd_q |-> !rd_cut);
+  a_power_up_one_flush_wr :
+  assert property (@(posedge wr_clk) after_power_up_wr_q && wr_flush_ended_q |-> !wr_flushing);
+  a_power_up_one_flush_rd :
+  assert property (@(posedge rd_clk) after_power_up_rd_q && rd_flush_ended_q |-> !rd_flushing);
+  a_power_up_flushing_wr :
+  assert property (@(posedge wr_clk) after_power_up_wr_q && !released_wr_q && !rd_rst_n |->
+      wr_flushing);
+  a_power_up_flushing_rd :
+  assert property (@(posedge rd_clk) after_power_up_rd_q && !released_rd_q && !wr_rst_n |->
+      rd_flushing);
 
   // Both sides, once armed
   a_phases_in_step_wr :
@@ -212,9 +331,12 @@ bind ufd_rdo_cdc_fifo ufd_rdo_cdc_fifo_checker #(
     .wr_fire      (wr_fire),
     .wr_clear     (wr_clear),
     .wr_phase     (wr_phase_q),
+    .wr_pending   (wr_pending_q),
+    .wr_up        (wr_up_q),
     .wr_gray      (wr_gray_q),
     .rd_phase_seen(rd_phase_seen),
     .rd_gray_seen (rd_gray_seen),
+    .rd_up_seen   (rd_up_seen),
     .rd_clk       (rd_clk),
     .rd_rst_n     (rd_rst_n),
     .rd_valid     (rd_valid),
@@ -223,7 +345,10 @@ bind ufd_rdo_cdc_fifo ufd_rdo_cdc_fifo_checker #(
     .rd_fire      (rd_fire),
     .rd_clear     (rd_clear),
     .rd_phase     (rd_phase_q),
+    .rd_pending   (rd_pending_q),
+    .rd_up        (rd_up_q),
     .rd_gray      (rd_gray_q),
     .wr_phase_seen(wr_phase_seen),
-    .wr_gray_seen (wr_gray_seen)
+    .wr_gray_seen (wr_gray_seen),
+    .wr_up_seen   (wr_up_seen)
 );

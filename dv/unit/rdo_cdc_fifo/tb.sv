@@ -4,6 +4,8 @@
 /* verilator lint_off BLKSEQ */
 // The clock half periods come from plusargs, so their delays are unknown at compile time
 /* verilator lint_off ZERODLY */
+// The power-up tests deposit raw values into the FIFO's phase registers
+/* verilator lint_off ENUMVALUE */
 module tb;
   import ufd_rdo_pkg::*;
 
@@ -18,6 +20,14 @@ module tb;
   localparam int KIND_CORE = 1;
   localparam int KIND_BOTH = 2;
   localparam int KIND_MIXED = 4;
+
+  // Power-up release orders
+  localparam int RELEASE_TOGETHER = 0;
+  localparam int RELEASE_CORE_FIRST = 1;
+  localparam int RELEASE_FE_FIRST = 2;
+
+  // Edges of the slower clock with both resets low in a power-up
+  localparam int POWER_UP_HOLD = 6;
 
   typedef struct {
     logic [WIDTH-1:0] data;
@@ -106,6 +116,10 @@ module tb;
   real                  last_wr_fall;
   real                  last_rd_rise;
   int                   cuts;
+  int                   all_cuts;
+  real                  last_cut;
+  int                   wr_flush_ends;
+  int                   rd_flush_ends;
 
   function automatic logic [WIDTH-1:0] new_entry(logic [SEQ_W-1:0] seq);
     logic [WIDTH-1:0] entry;
@@ -205,6 +219,19 @@ module tb;
     if (traffic_on && rd_cut) begin
       cuts++;
     end
+    if (rd_cut) begin
+      all_cuts++;
+      last_cut = $realtime;
+    end
+  end
+
+  // Falls of each side's flushing output, for the power-up and reset order tests
+  always @(negedge wr_flushing) begin
+    wr_flush_ends++;
+  end
+
+  always @(negedge rd_flushing) begin
+    rd_flush_ends++;
   end
 
   // Occupancy seen from both ends, recounted after each flush
@@ -393,6 +420,241 @@ module tb;
     wait_flush_end((rise > second_rise) ? rise : second_rise, "reset during a flush");
   endtask
 
+
+  // Power-up from a chosen phase and pending flag on each side, with every other flop of the
+  // handshake, pointers and synchronizers at random values, both resets low for POWER_UP_HOLD
+  // edges of the slower clock and then released in the given order. Exactly one flush must end
+  // on each side after the later release, and no cut is reported.
+  task automatic deposit_state(input logic [1:0] wr_phase, input bit wr_pending,
+                               input logic [1:0] rd_phase, input bit rd_pending);
+    logic [18:0] bits;
+    bits = 19'($urandom);
+    force u_fifo.wr_phase_q = wr_phase;
+    force u_fifo.wr_pending_q = wr_pending;
+    force u_fifo.rd_phase_q = rd_phase;
+    force u_fifo.rd_pending_q = rd_pending;
+    force u_fifo.wr_gray_q = 4'($urandom);
+    force u_fifo.rd_gray_q = 4'($urandom);
+    force u_fifo.wr_up_q = bits[0];
+    force u_fifo.wr_up_early_q = bits[1];
+    force u_fifo.rd_up_q = bits[2];
+    force u_fifo.rd_up_early_q = bits[3];
+    force u_fifo.wr_age_q = 3'(bits[6:4]);
+    force u_fifo.rd_age_q = 3'(bits[9:7]);
+    force u_fifo.wr_ready_q = bits[10];
+    force u_fifo.wr_flushing_q = bits[11];
+    force u_fifo.rd_valid_q = bits[12];
+    force u_fifo.rd_flushing_q = bits[13];
+    force u_fifo.rd_cut_q = bits[14];
+    force u_fifo.u_wr_phase_sync.meta_q = 2'($urandom);
+    force u_fifo.u_wr_phase_sync.q = 2'($urandom);
+    force u_fifo.u_rd_phase_sync.meta_q = 2'($urandom);
+    force u_fifo.u_rd_phase_sync.q = 2'($urandom);
+    force u_fifo.u_wr_gray_sync.meta_q = 4'($urandom);
+    force u_fifo.u_wr_gray_sync.q = 4'($urandom);
+    force u_fifo.u_rd_gray_sync.meta_q = 4'($urandom);
+    force u_fifo.u_rd_gray_sync.q = 4'($urandom);
+    force u_fifo.u_wr_up_sync.meta_q = bits[15];
+    force u_fifo.u_wr_up_sync.q = bits[16];
+    force u_fifo.u_rd_up_sync.meta_q = bits[17];
+    force u_fifo.u_rd_up_sync.q = bits[18];
+    #1;
+    release u_fifo.wr_phase_q;
+    release u_fifo.wr_pending_q;
+    release u_fifo.rd_phase_q;
+    release u_fifo.rd_pending_q;
+    release u_fifo.wr_gray_q;
+    release u_fifo.rd_gray_q;
+    release u_fifo.wr_up_q;
+    release u_fifo.wr_up_early_q;
+    release u_fifo.rd_up_q;
+    release u_fifo.rd_up_early_q;
+    release u_fifo.wr_age_q;
+    release u_fifo.rd_age_q;
+    release u_fifo.wr_ready_q;
+    release u_fifo.wr_flushing_q;
+    release u_fifo.rd_valid_q;
+    release u_fifo.rd_flushing_q;
+    release u_fifo.rd_cut_q;
+    release u_fifo.u_wr_phase_sync.meta_q;
+    release u_fifo.u_wr_phase_sync.q;
+    release u_fifo.u_rd_phase_sync.meta_q;
+    release u_fifo.u_rd_phase_sync.q;
+    release u_fifo.u_wr_gray_sync.meta_q;
+    release u_fifo.u_wr_gray_sync.q;
+    release u_fifo.u_rd_gray_sync.meta_q;
+    release u_fifo.u_rd_gray_sync.q;
+    release u_fifo.u_wr_up_sync.meta_q;
+    release u_fifo.u_wr_up_sync.q;
+    release u_fifo.u_rd_up_sync.meta_q;
+    release u_fifo.u_rd_up_sync.q;
+  endtask
+
+  task automatic power_up_from(input logic [1:0] wr_phase, input bit wr_pending,
+                               input logic [1:0] rd_phase, input bit rd_pending,
+                               input int release_order);
+    string label;
+    real   later_release;
+    real   settle;
+    int    cuts_before;
+    int    wr_ends_before;
+    int    rd_ends_before;
+    int    lag;
+    label = $sformatf("power-up from phases %0d/%0d, pending %0d/%0d", wr_phase, rd_phase,
+                      wr_pending, rd_pending);
+
+    // Both resets low, then the random state, away from either clock edge
+    @(posedge wr_clk);
+    wr_rst_n <= 1'b0;
+    @(posedge rd_clk);
+    rd_rst_n <= 1'b0;
+    @(posedge wr_clk);
+    #1;
+    deposit_state(wr_phase, wr_pending, rd_phase, rd_pending);
+
+    // A cut flop that starts set means nothing while the core is in reset
+    @(posedge rd_clk);
+    #1;
+    cuts_before = all_cuts;
+    #(POWER_UP_HOLD * slow_period);
+
+    // Release in the chosen order, each reset register rising at an edge of its own clock
+    lag = 1 + int'($urandom % 20);
+    case (release_order)
+      RELEASE_CORE_FIRST: begin
+        @(posedge rd_clk);
+        rd_rst_n <= 1'b1;
+        repeat (lag) @(posedge wr_clk);
+        wr_rst_n <= 1'b1;
+      end
+      RELEASE_FE_FIRST: begin
+        @(posedge wr_clk);
+        wr_rst_n <= 1'b1;
+        repeat (lag) @(posedge rd_clk);
+        rd_rst_n <= 1'b1;
+      end
+      default: begin
+        fork
+          begin
+            @(posedge wr_clk);
+            wr_rst_n <= 1'b1;
+          end
+          begin
+            @(posedge rd_clk);
+            rd_rst_n <= 1'b1;
+          end
+        join
+      end
+    endcase
+    later_release  = $realtime;
+    wr_ends_before = wr_flush_ends;
+    rd_ends_before = rd_flush_ends;
+
+    // The flush is still under way when the later reset ends
+    #1;
+    if (!wr_flushing || !rd_flushing) begin
+      fail($sformatf("%s: a flush had ended before the later reset did", label));
+    end
+
+    // It ends once on each side within the bound, and nothing starts again
+    settle = later_release + (BOUND_SLOW_CYCLES + 2.0) * slow_period;
+    while ((wr_flushing || rd_flushing) && ($realtime <= settle)) begin
+      @(posedge wr_clk or posedge rd_clk);
+    end
+    if (wr_flushing || rd_flushing) begin
+      fail($sformatf(
+           "%s: flush still running %.1f slow cycles after the later reset",
+           label,
+           ($realtime - later_release) / slow_period
+           ));
+    end
+    #(20.0 * slow_period);
+    if (wr_flush_ends != wr_ends_before + 1 || rd_flush_ends != rd_ends_before + 1) begin
+      fail($sformatf(
+           "%s: %0d write and %0d read flushes ended, one each expected",
+           label,
+           wr_flush_ends - wr_ends_before,
+           rd_flush_ends - rd_ends_before
+           ));
+    end
+    if (all_cuts != cuts_before) begin
+      fail($sformatf("%s: %0d cuts reported", label, all_cuts - cuts_before));
+    end
+    if (wr_ready !== 1'b1 || rd_valid !== 1'b0) begin
+      fail($sformatf("%s: not empty and ready afterwards", label));
+    end
+  endtask
+
+  // Every phase and pending flag of both sides, several times with other random contents
+  task automatic run_power_up_states();
+    int release_order;
+    int rounds;
+    if (!$value$plusargs("release=%d", release_order)) release_order = RELEASE_TOGETHER;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 3;
+    traffic_on = 1'b0;
+    repeat (rounds) begin
+      for (int wr_state = 0; wr_state < 8; wr_state++) begin
+        for (int rd_state = 0; rd_state < 8; rd_state++) begin
+          power_up_from(2'(wr_state), wr_state[2], 2'(rd_state), rd_state[2], release_order);
+        end
+      end
+    end
+    $display("%0d power-ups, release order %0d", rounds * 64, release_order);
+    expected.delete();
+    occupancy = 0;
+    @(posedge wr_clk);
+    traffic_on = 1'b1;
+    beats = 2000;
+    run_traffic();
+  endtask
+
+  // A one-cycle front-end reset with a core reset following at each offset of 0 to 10 read
+  // cycles. A cut may come only before the core reset reaches the read side, and at most one.
+  task automatic run_fe_then_core();
+    for (int offset = 0; offset <= 10; offset++) begin
+      for (int length = 1; length <= 3; length += 2) begin
+        real core_fall;
+        real core_rise;
+        real fe_fall;
+        real fe_rise;
+        real reset_end;
+        int  cuts_before;
+        repeat (20 + int'($urandom % 40)) @(posedge rd_clk);
+        cuts_before = all_cuts;
+        last_cut = 0.0;
+        fork
+          fe_reset(1, fe_fall, fe_rise);
+          begin
+            @(posedge wr_clk);
+            repeat (offset) @(posedge rd_clk);
+            core_reset(length, core_fall, core_rise);
+          end
+        join
+        reset_end = core_rise + clk_period;
+        if (fe_rise + fe_period > reset_end) begin
+          reset_end = fe_rise + fe_period;
+        end
+        wait_flush_end(reset_end, $sformatf("core reset %0d read cycles after the fe reset", offset
+                       ));
+        if (all_cuts > cuts_before + 1) begin
+          fail($sformatf(
+               "offset %0d: %0d cuts for one front-end reset", offset, all_cuts - cuts_before));
+        end
+        // The read side samples the core reset at the edge after core_fall, and a cut that it
+        // registers is seen here one edge later
+        if (all_cuts > cuts_before && last_cut > core_fall + 1.5 * clk_period) begin
+          fail($sformatf(
+               "offset %0d: cut %.1f read cycles after the core reset began",
+               offset,
+               (last_cut - core_fall) / clk_period
+               ));
+        end
+        $display("offset %0d length %0d: fe reset at %.0f, core reset at %.0f, %0d cuts", offset,
+                 length, fe_fall, core_fall, all_cuts - cuts_before);
+      end
+    end
+  endtask
+
   // Tests
   task automatic run_traffic();
     wait (written >= beats);
@@ -490,6 +752,10 @@ module tb;
     rd_ready = 1'b0;
     last_wr_fall = 0.0;
     last_rd_rise = 0.0;
+    all_cuts = 0;
+    last_cut = 0.0;
+    wr_flush_ends = 0;
+    rd_flush_ends = 0;
 
     // Power-up: both resets low from the start, released in random order
     wr_rst_n = 1'b0;
@@ -520,6 +786,8 @@ module tb;
       "full":    run_full();
       "rate":    run_rate();
       "resets":  run_resets();
+      "power_up_states": run_power_up_states();
+      "fe_then_core": run_fe_then_core();
       default:   fail({"unknown test ", test_name});
     endcase
 

@@ -122,7 +122,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Readout tests | all pass | 141 of 164 top-level tests, 24 FIFO, 13 discriminator and 17 model tests pass; the other 23 are the listed known failures of the power-up flush (Known issues) | `make test` |
+| Readout tests | all pass | 158 of 164 top-level tests, 33 FIFO, 13 discriminator and 17 model tests pass; the other 6 are the listed known failures of power-ups with resets shorter than five cycles (Known issues) | `make test` |
 | System test with the released decoder | all pass | 15 of 15 pass. Logical failures against the prepared logical value: 0 of 380 experiments at p = q = 0.3 % and 1 %, 5 of 100 at 2 % | `make test` |
 | Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
 | Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
@@ -130,8 +130,8 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 | Standard cells, hierarchical run | under 25,000 | 42,906 (missed) | `make readout_synth` |
 | SRAM macro bits | under 49,152 | 45,056 (eleven macros) | `make readout_synth` |
 | Setup slack at the slow corner, both clocks, ideal clock | 0 ns or more | +3.640 ns | `make readout_synth` |
-| Crossing FIFO proof | passes | bounded at 20 steps of free-running clocks | `make formal` |
-| Mutants | 30 killed, at most two waived | 23 of 30 killed, the other 7 listed below; the 14 rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
+| Crossing FIFO proofs | pass | bounded: 20 steps of free-running clocks, and 54 steps from any state through a power-up with both resets low for five cycles of each clock | `make formal` |
+| Mutants | 30 killed, at most two waived | 22 of 29 killed, the other 7 listed below; R13 left the table when the crossing FIFO rewrote its line; the 13 rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
 
 Not run yet on this block: coverage, a gate-level test and a layout.
 
@@ -152,6 +152,6 @@ Not run yet on this block: coverage, a gate-level test and a layout.
 | The top-level APB master drives the bus with blocking assignments one time unit after the edge | With nonblocking assignments at the edge, PSEL was seen low in the second setup phase of back-to-back transfers under Verilator. The cause was not found in small examples. The block's side was not affected, and the unit bench and the gate-level bench drive back-to-back transfers without it. |
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
 | Readout: the cell target is missed | `make readout_synth` gives 42,906 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
-| Readout: a power-up can run a second flush and count a framing error | The crossing FIFO's handshake phase and pending flops are not reset (the resets are their inputs). From some power-up states a second flush for the front end runs after the core has left reset, which the Reset table of the readout interface specification rules out, and most such states count a framing error. `rdo_top/reg_reset_seed855` and 22 of the 74 `rdo_top/power_up_*` runs are listed known failures, each from one of the power-up states 325, 358, 398 and 855. A four-state simulation of the RTL from X also leaves the control outputs unknown through a power-up, so the block is not ready for the netlist's release check. |
+| Readout: a power-up with resets shorter than five cycles can run a second flush | The crossing FIFO's handshake steps only forward, and each side holds its flush until the other side's reset has ended (Readout architecture, section Crossing). With both resets low together for at least five cycles of the slower clock, every power-up state gives exactly one flush and no framing error (`unit/rdo_cdc_fifo/power_up_*`, the proof `formal/rdo_cdc_power_up`, and 68 of the 74 `rdo_top/power_up_*` runs). With one or two cycles, the synchronizers and the pending flags can still hold their power-up values, and a second flush can follow. The 6 runs with such resets are listed known failures. A gate-level netlist of the FIFO keeps its two phase registers unknown from an unknown start, although the RTL resolves, so the netlist's release check needs a known power-up value there. |
 | Readout: seven mutants survive | R01, R02, R07, R15, R18 and R22 change an unused sink's parity, widen a part-select or a loop past what is read, or write a slot that the next statement overwrites. A Yosys equivalence run by hand (`equiv_make`, `equiv_simple -seq 2`, `equiv_induct -seq 2` on the whole flattened top, mutated against original) proved each of the six equivalent, but that is no eqy or mcy proof in the flow (eqy on the whole top did not finish in time). R05 selects past the top of a 120-bit vector, which slang and Yosys reject and Verilator reads as zero, so it survives its tests. The receiver, lane, round assembler and register block stay out of `make mutants` until these are settled; R04 is killed by the `reset_short_readouts` tests. |
 | Readout: the crossing FIFO's proof is bounded | 20 steps of free-running clocks, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. Simulation and the proof treat each synchronizer as exactly two flops. |
