@@ -10,6 +10,7 @@ rtl/ufd_rdo_event_if.sv
 rtl/ufd_sram_sp.sv
 rtl/ufd_sync.sv
 rtl/ufd_rdo_rx.sv
+rtl/ufd_rdo_cdc_flush.sv
 rtl/ufd_rdo_cdc_fifo.sv
 rtl/ufd_rdo_disc_lane.sv
 rtl/ufd_rdo_disc.sv

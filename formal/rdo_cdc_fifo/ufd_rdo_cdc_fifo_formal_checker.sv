@@ -1,4 +1,4 @@
-// Pointer, occupancy and handshake rules of the crossing FIFO, as immediate assertions
+// Pointer, occupancy and flush handshake rules of the crossing FIFO, as immediate assertions
 module ufd_rdo_cdc_fifo_formal_checker #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned PTR_W = 3
@@ -9,15 +9,15 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     input logic             wr_flushing,
     input logic             wr_fire,
     input logic             wr_clear,
-    input logic [      1:0] wr_phase,
-    input logic             wr_pending,
-    input logic             wr_up,
+    input logic             wr_settled,
+    input logic             wr_hold,
+    input logic             wr_request,
+    input logic             wr_acknowledge,
     input logic [PTR_W-1:0] wr_gray,
-    input logic [      1:0] rd_phase_seen,
+    input logic             rd_hold_seen,
+    input logic             rd_request_seen,
+    input logic             rd_acknowledge_seen,
     input logic [PTR_W-1:0] rd_gray_seen,
-    input logic [      1:0] rd_phase_meta,
-    input logic [PTR_W-1:0] rd_gray_meta,
-    input logic             rd_up_seen,
     input logic             rd_clk,
     input logic             rd_rst_n,
     input logic             rd_valid,
@@ -25,32 +25,19 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     input logic             rd_cut,
     input logic             rd_fire,
     input logic             rd_clear,
-    input logic [      1:0] rd_phase,
-    input logic             rd_pending,
-    input logic             rd_up,
+    input logic             rd_settled,
+    input logic             rd_hold,
+    input logic             rd_request,
+    input logic             rd_acknowledge,
     input logic [PTR_W-1:0] rd_gray,
-    input logic [      1:0] wr_phase_seen,
-    input logic [PTR_W-1:0] wr_gray_seen,
-    input logic [      1:0] wr_phase_meta,
-    input logic [PTR_W-1:0] wr_gray_meta,
-    input logic             wr_up_seen
+    input logic             wr_hold_seen,
+    input logic             wr_request_seen,
+    input logic             wr_acknowledge_seen,
+    input logic [PTR_W-1:0] wr_gray_seen
 );
 
-  localparam logic [1:0] RUN = 2'b00;
-  localparam logic [1:0] REQUEST = 2'b01;
-  localparam logic [1:0] CLEAR = 2'b11;
-  localparam logic [1:0] DONE = 2'b10;
   localparam logic [PTR_W-1:0] FULL_FLIP = PTR_W'(3) << (PTR_W - 2);
   localparam logic [PTR_W-1:0] CAPACITY = PTR_W'(DEPTH);
-
-  function automatic logic [1:0] phase_after(logic [1:0] phase);
-    case (phase)
-      RUN:     return REQUEST;
-      REQUEST: return CLEAR;
-      CLEAR:   return DONE;
-      default: return RUN;
-    endcase
-  endfunction
 
   function automatic logic [PTR_W-1:0] binary_of(logic [PTR_W-1:0] gray);
     logic [PTR_W-1:0] binary;
@@ -60,111 +47,174 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     return binary;
   endfunction
 
-  // Values before the last edge of each side
+  // Values just before the last edge of each side
   logic             wr_edge;
-  logic             rd_edge;
-  logic [      1:0] wr_phase_before;
-  logic [      1:0] rd_phase_before;
   logic [PTR_W-1:0] wr_gray_before;
-  logic [PTR_W-1:0] rd_gray_before;
-  logic             wr_cleared_at_edge;
-  logic             rd_cleared_at_edge;
+  logic             wr_clear_before;
   logic             wr_in_reset_before;
+  logic             wr_hold_before;
+  logic             wr_request_before;
+  logic             wr_held_before;
+  logic             wr_may_raise_before;
+  logic             wr_owed_before;
+  logic             wr_acknowledge_before;
+  logic             wr_may_run_before;
+  logic             wr_may_withdraw_before;
+  logic             wr_may_answer_before;
+  logic             wr_may_release_before;
+
+  logic             rd_edge;
+  logic [PTR_W-1:0] rd_gray_before;
+  logic             rd_clear_before;
   logic             rd_in_reset_before;
-  logic             rd_run_before;
-  logic             rd_peer_start_before;
-  logic             wr_pending_before;
-  logic             rd_pending_before;
-  logic             wr_left_allowed;
-  logic             rd_left_allowed;
-  logic             rd_clean_before;
+  logic             rd_hold_before;
+  logic             rd_request_before;
+  logic             rd_held_before;
+  logic             rd_may_raise_before;
+  logic             rd_owed_before;
+  logic             rd_acknowledge_before;
+  logic             rd_may_run_before;
+  logic             rd_may_withdraw_before;
+  logic             rd_may_answer_before;
+  logic             rd_may_release_before;
+  logic             rd_cut_before;
+  logic             rd_cut_due_before;
 
   initial wr_edge = 1'b0;
   initial rd_edge = 1'b0;
+  initial wr_owed_before = 1'b0;
+  initial rd_owed_before = 1'b0;
+
+  // A reset owes a flush until the side withdraws its request
+  logic wr_owed;
+  logic rd_owed;
+
+  assign wr_owed = wr_edge &&
+      (wr_in_reset_before || (wr_owed_before && !(wr_request_before && !wr_request)));
+  assign rd_owed = rd_edge &&
+      (rd_in_reset_before || (rd_owed_before && !(rd_request_before && !rd_request)));
 
   always_ff @(posedge wr_clk) begin
     wr_edge <= 1'b1;
-    wr_phase_before <= wr_phase;
     wr_gray_before <= wr_gray;
-    wr_cleared_at_edge <= wr_clear;
+    wr_clear_before <= wr_clear;
     wr_in_reset_before <= !wr_rst_n;
-    wr_pending_before <= wr_pending;
-    wr_left_allowed    <= (wr_phase == CLEAR) ? (wr_rst_n && rd_up_seen && (rd_gray_seen == '0) &&
-        ((rd_phase_seen == CLEAR) || (rd_phase_seen == DONE))) :
-        (rd_up_seen && (rd_phase_seen != CLEAR));
+    wr_hold_before <= wr_hold;
+    wr_request_before <= wr_request;
+    wr_held_before <= rd_hold_seen;
+    wr_may_raise_before <= wr_rst_n && wr_settled && !rd_acknowledge_seen;
+    wr_owed_before <= wr_owed;
+    wr_acknowledge_before <= wr_acknowledge;
+    wr_may_run_before <= wr_rst_n && wr_settled && !rd_hold_seen &&
+        !rd_request_seen && !rd_acknowledge_seen;
+    wr_may_withdraw_before <= wr_rst_n && wr_settled && rd_acknowledge_seen;
+    wr_may_answer_before <= wr_rst_n && wr_settled && rd_request_seen;
+    wr_may_release_before <= !rd_request_seen && (rd_gray_seen == '0);
   end
 
   always_ff @(posedge rd_clk) begin
     rd_edge <= 1'b1;
-    rd_phase_before <= rd_phase;
     rd_gray_before <= rd_gray;
-    rd_cleared_at_edge <= rd_clear;
+    rd_clear_before <= rd_clear;
     rd_in_reset_before <= !rd_rst_n;
-    rd_run_before <= (rd_phase == RUN) && rd_rst_n;
-    rd_peer_start_before <= (rd_phase == RUN) && rd_rst_n && !rd_flushing &&
-        ((wr_phase_seen == REQUEST) || (wr_phase_seen == CLEAR));
-    rd_pending_before <= rd_pending;
-    rd_left_allowed <= (rd_phase == CLEAR) ? (rd_rst_n && wr_up_seen && (wr_gray_seen == '0) &&
-        ((wr_phase_seen == CLEAR) || (wr_phase_seen == DONE))) :
-        (wr_up_seen && (wr_phase_seen != CLEAR));
-    rd_clean_before <= !rd_flushing && !rd_pending;
+    rd_hold_before <= rd_hold;
+    rd_request_before <= rd_request;
+    rd_held_before <= wr_hold_seen;
+    rd_may_raise_before <= rd_rst_n && rd_settled && !wr_acknowledge_seen;
+    rd_owed_before <= rd_owed;
+    rd_acknowledge_before <= rd_acknowledge;
+    rd_may_run_before <= rd_rst_n && rd_settled && !wr_hold_seen &&
+        !wr_request_seen && !wr_acknowledge_seen;
+    rd_may_withdraw_before <= rd_rst_n && rd_settled && wr_acknowledge_seen;
+    rd_may_answer_before <= rd_rst_n && rd_settled && wr_request_seen;
+    rd_may_release_before <= !wr_request_seen && (wr_gray_seen == '0);
+    rd_cut_before <= rd_cut;
+    rd_cut_due_before <= !rd_flushing && rd_rst_n && (wr_hold_seen || wr_request_seen);
   end
 
   logic [PTR_W-1:0] occupancy;
-  logic             clearing_apart;
 
   assign occupancy = binary_of(wr_gray) - binary_of(rd_gray);
-  assign clearing_apart = ((wr_phase == CLEAR) && (rd_phase == REQUEST)) ||
-      ((wr_phase == REQUEST) && (rd_phase == CLEAR));
 
   always_comb begin
-    // Steps of each side
+    // Write side steps
     if (wr_edge) begin
-      if (!wr_cleared_at_edge) begin
+      if (wr_clear_before) begin
+        assert (wr_gray == '0);
+      end else begin
         assert (((wr_gray ^ wr_gray_before) & ((wr_gray ^ wr_gray_before) - 1'b1)) == '0);
       end
-      if (wr_phase != wr_phase_before) begin
-        assert (wr_phase == phase_after(wr_phase_before));
-      end
-      if (wr_in_reset_before && !wr_cleared_at_edge) begin
+      if (wr_in_reset_before && !wr_clear_before) begin
         assert (wr_gray == wr_gray_before);
       end
       if (wr_in_reset_before) begin
-        assert (wr_flushing && !wr_ready && !wr_up);
+        assert (wr_flushing && !wr_ready && wr_hold && !wr_acknowledge);
+        assert (wr_request == wr_request_before);
       end
-      // Leaving clear or done needs the read side out of reset
-      if ((wr_phase_before == CLEAR && wr_phase == DONE) ||
-          (wr_phase_before == DONE && wr_phase == RUN)) begin
-        assert (wr_left_allowed);
+      if (wr_held_before) begin
+        assert (wr_flushing && !wr_ready);
       end
-      if (!wr_pending_before && wr_pending) begin
-        assert (wr_in_reset_before && (wr_phase_before == DONE));
+      if (wr_hold_before && !wr_hold) begin
+        assert (wr_request_before && !wr_in_reset_before);
+      end
+      if (!wr_request_before && wr_request) begin
+        assert (wr_owed_before && wr_may_raise_before);
+      end
+      if (wr_request_before && !wr_request) begin
+        assert (wr_may_withdraw_before && (wr_gray == '0));
+      end
+      if (!wr_acknowledge_before && wr_acknowledge) begin
+        assert (wr_may_answer_before && !wr_held_before);
+      end
+      if (wr_acknowledge_before && !wr_in_reset_before && !wr_may_release_before) begin
+        assert (wr_acknowledge);
+      end
+      if (!wr_flushing) begin
+        assert (wr_may_run_before);
       end
     end
+
+    // Read side steps
     if (rd_edge) begin
-      if (!rd_cleared_at_edge) begin
+      if (rd_clear_before) begin
+        assert (rd_gray == '0);
+      end else begin
         assert (((rd_gray ^ rd_gray_before) & ((rd_gray ^ rd_gray_before) - 1'b1)) == '0);
       end
-      if (rd_phase != rd_phase_before) begin
-        assert (rd_phase == phase_after(rd_phase_before));
-      end
-      if (rd_in_reset_before && !rd_cleared_at_edge) begin
+      if (rd_in_reset_before && !rd_clear_before) begin
         assert (rd_gray == rd_gray_before);
       end
       if (rd_in_reset_before) begin
-        assert (rd_flushing && !rd_valid && !rd_up);
+        assert (rd_flushing && !rd_valid && rd_hold && !rd_acknowledge);
+        assert (rd_request == rd_request_before);
       end
-      if ((rd_phase_before == CLEAR && rd_phase == DONE) ||
-          (rd_phase_before == DONE && rd_phase == RUN)) begin
-        assert (rd_left_allowed);
+      if (rd_held_before) begin
+        assert (rd_flushing && !rd_valid);
       end
-      if (!rd_pending_before && rd_pending) begin
-        assert (rd_in_reset_before && (rd_phase_before == DONE));
+      if (rd_hold_before && !rd_hold) begin
+        assert (rd_request_before && !rd_in_reset_before);
       end
+      if (!rd_request_before && rd_request) begin
+        assert (rd_owed_before && rd_may_raise_before);
+      end
+      if (rd_request_before && !rd_request) begin
+        assert (rd_may_withdraw_before && (rd_gray == '0));
+      end
+      if (!rd_acknowledge_before && rd_acknowledge) begin
+        assert (rd_may_answer_before && !rd_held_before);
+      end
+      if (rd_acknowledge_before && !rd_in_reset_before && !rd_may_release_before) begin
+        assert (rd_acknowledge);
+      end
+      if (!rd_flushing) begin
+        assert (rd_may_run_before);
+      end
+
+      // The cut
       if (rd_cut) begin
-        assert (rd_run_before && (rd_phase == REQUEST) && rd_clean_before);
+        assert (rd_cut_due_before && !rd_cut_before);
       end
-      if (rd_peer_start_before) begin
+      if (rd_cut_due_before) begin
         assert (rd_cut);
       end
     end
@@ -176,51 +226,51 @@ module ufd_rdo_cdc_fifo_formal_checker #(
     if (rd_fire) begin
       assert (rd_gray != wr_gray_seen);
     end
-    if (wr_clear) begin
-      assert (wr_phase != RUN);
-      if (wr_phase == REQUEST) begin
-        assert ((rd_phase_seen == REQUEST) || (rd_phase_seen == CLEAR));
-      end
-    end
-    if (rd_clear) begin
-      assert (rd_phase != RUN);
-      if (rd_phase == REQUEST) begin
-        assert ((wr_phase_seen == REQUEST) || (wr_phase_seen == CLEAR));
-      end
-    end
     if (wr_flushing) begin
       assert (!wr_ready);
     end
     if (rd_flushing) begin
       assert (!rd_valid);
     end
-    if (wr_phase != RUN) begin
+    if (wr_hold) begin
+      assert (wr_owed);
+    end
+    if (wr_owed || wr_request || wr_acknowledge) begin
       assert (wr_flushing);
     end
-    if (rd_phase != RUN) begin
+    if (rd_hold) begin
+      assert (rd_owed);
+    end
+    if (rd_owed || rd_request || rd_acknowledge) begin
       assert (rd_flushing);
+    end
+    if (wr_acknowledge) begin
+      assert (wr_gray == '0);
+    end
+    if (rd_acknowledge) begin
+      assert (rd_gray == '0);
     end
     if (rd_cut) begin
       assert (rd_flushing);
     end
 
+    // A pointer is cleared away from zero only while the other side is stopped
+    if (wr_clear && (wr_gray != '0)) begin
+      assert (rd_flushing && !rd_valid);
+    end
+    if (rd_clear && (rd_gray != '0)) begin
+      assert (wr_flushing && !wr_ready);
+    end
+
     // Both sides
-    assert (!((wr_phase == CLEAR) && (rd_phase == RUN)));
-    assert (!((wr_phase == RUN) && (rd_phase == CLEAR)));
-    if ((wr_phase == CLEAR) || (wr_phase == DONE)) begin
-      assert (wr_gray == '0);
-    end
-    if ((rd_phase == CLEAR) || (rd_phase == DONE)) begin
-      assert (rd_gray == '0);
-    end
-    if (wr_phase == DONE) begin
-      assert (rd_gray == '0);
-    end
-    if (!clearing_apart) begin
+    if (!wr_flushing || !rd_flushing) begin
       assert (occupancy <= CAPACITY);
     end
     if (rd_fire) begin
-      assert ((occupancy != '0) && !clearing_apart);
+      assert (occupancy != '0);
+    end
+    if (wr_fire && !rd_flushing) begin
+      assert (occupancy < CAPACITY);
     end
   end
 

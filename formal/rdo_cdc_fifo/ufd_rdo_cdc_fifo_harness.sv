@@ -1,22 +1,23 @@
 // Crossing FIFO order through flushes, with two tagged entries, under free clocks
 module ufd_rdo_cdc_fifo_harness (
-    input logic       wr_clk,
-    input logic       rd_clk,
-    input logic       wr_rst_n,
-    input logic       rd_rst_n,
-    input logic       wr_valid,
-    input logic [1:0] payload,
-    input logic       rd_ready,
-    input logic       pick_a,
-    input logic       pick_b
+    input logic wr_clk,
+    input logic rd_clk,
+    input logic wr_rst_n,
+    input logic rd_rst_n,
+    input logic wr_valid,
+    input logic rd_ready,
+    input logic pick_a,
+    input logic pick_b
 );
 
-  localparam int unsigned DEPTH = 4;
-  localparam int unsigned WIDTH = 4;
-  localparam int unsigned PTR_W = 3;
+  // Every data bit and every entry takes the same path through the FIFO, so two entries of two
+  // tag bits are enough
+  localparam int unsigned DEPTH = 2;
+  localparam int unsigned WIDTH = 2;
+  localparam int unsigned PTR_W = 2;
   localparam int unsigned INDEX_W = PTR_W + 1;
-  localparam int unsigned TAG_A = 2;
-  localparam int unsigned TAG_B = 3;
+  localparam int unsigned TAG_A = 0;
+  localparam int unsigned TAG_B = 1;
 
   logic             wr_ready;
   logic [WIDTH-1:0] wr_data;
@@ -49,41 +50,48 @@ module ufd_rdo_cdc_fifo_harness (
       .DEPTH(DEPTH),
       .PTR_W(PTR_W)
   ) u_checker (
-      .wr_clk       (wr_clk),
-      .wr_rst_n     (wr_rst_n),
-      .wr_ready     (wr_ready),
-      .wr_flushing  (wr_flushing),
-      .wr_fire      (u_fifo.wr_fire),
-      .wr_clear     (u_fifo.wr_clear),
-      .wr_phase     (u_fifo.wr_phase_q),
-      .wr_pending   (u_fifo.wr_pending_q),
-      .wr_up        (u_fifo.wr_up_q),
-      .wr_gray      (u_fifo.wr_gray_q),
-      .rd_phase_seen(u_fifo.rd_phase_seen),
-      .rd_gray_seen (u_fifo.rd_gray_seen),
-      .rd_phase_meta(u_fifo.u_rd_phase_sync.meta_q),
-      .rd_gray_meta (u_fifo.u_rd_gray_sync.meta_q),
-      .rd_up_seen   (u_fifo.rd_up_seen),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_valid     (rd_valid),
-      .rd_flushing  (rd_flushing),
-      .rd_cut       (rd_cut),
-      .rd_fire      (u_fifo.rd_fire),
-      .rd_clear     (u_fifo.rd_clear),
-      .rd_phase     (u_fifo.rd_phase_q),
-      .rd_pending   (u_fifo.rd_pending_q),
-      .rd_up        (u_fifo.rd_up_q),
-      .rd_gray      (u_fifo.rd_gray_q),
-      .wr_phase_seen(u_fifo.wr_phase_seen),
-      .wr_gray_seen (u_fifo.wr_gray_seen),
-      .wr_phase_meta(u_fifo.u_wr_phase_sync.meta_q),
-      .wr_gray_meta (u_fifo.u_wr_gray_sync.meta_q),
-      .wr_up_seen   (u_fifo.wr_up_seen)
+      .wr_clk             (wr_clk),
+      .wr_rst_n           (wr_rst_n),
+      .wr_ready           (wr_ready),
+      .wr_flushing        (wr_flushing),
+      .wr_fire            (u_fifo.wr_fire),
+      .wr_clear           (u_fifo.wr_clear),
+      .wr_settled         (u_fifo.u_wr_flush.settled),
+      .wr_hold            (u_fifo.wr_hold),
+      .wr_request         (u_fifo.wr_request),
+      .wr_acknowledge     (u_fifo.wr_acknowledge),
+      .wr_gray            (u_fifo.wr_gray_q),
+      .rd_hold_seen       (u_fifo.rd_hold_seen),
+      .rd_request_seen    (u_fifo.rd_request_seen),
+      .rd_acknowledge_seen(u_fifo.rd_acknowledge_seen),
+      .rd_gray_seen       (u_fifo.rd_gray_seen),
+      .rd_clk             (rd_clk),
+      .rd_rst_n           (rd_rst_n),
+      .rd_valid           (rd_valid),
+      .rd_flushing        (rd_flushing),
+      .rd_cut             (rd_cut),
+      .rd_fire            (u_fifo.rd_fire),
+      .rd_clear           (u_fifo.rd_clear),
+      .rd_settled         (u_fifo.u_rd_flush.settled),
+      .rd_hold            (u_fifo.rd_hold),
+      .rd_request         (u_fifo.rd_request),
+      .rd_acknowledge     (u_fifo.rd_acknowledge),
+      .rd_gray            (u_fifo.rd_gray_q),
+      .wr_hold_seen       (u_fifo.wr_hold_seen),
+      .wr_request_seen    (u_fifo.wr_request_seen),
+      .wr_acknowledge_seen(u_fifo.wr_acknowledge_seen),
+      .wr_gray_seen       (u_fifo.wr_gray_seen)
   );
 
-  // Start idle and empty, before the first edge of either clock. The storage keeps arbitrary
-  // contents, tags included, so a read of a slot never written shows up as a stray tag.
+  // A clock input that is high in a step is an edge of that clock (see the proof script). A step
+  // without an edge changes nothing, so it is left out.
+  always_comb begin
+    assume (wr_clk || rd_clk);
+  end
+
+  // Start idle and empty with both sides settled, before the first edge of either clock. The
+  // storage keeps arbitrary contents, tags included, so a read of a slot never written shows up
+  // as a stray tag.
   logic wr_first;
   logic rd_first;
 
@@ -100,23 +108,75 @@ module ufd_rdo_cdc_fifo_harness (
 
   always_comb begin
     if (wr_first && rd_first) begin
-      assume (u_fifo.wr_phase_q == 2'b00);
-      assume (u_fifo.rd_phase_q == 2'b00);
-      assume (!u_fifo.wr_pending_q && !u_fifo.rd_pending_q);
+      assume (u_fifo.u_wr_flush.settled && u_fifo.u_rd_flush.settled);
+      assume (!u_fifo.u_wr_flush.owed_q && !u_fifo.wr_hold);
+      assume (!u_fifo.u_rd_flush.owed_q && !u_fifo.rd_hold);
+      assume (!u_fifo.wr_request && !u_fifo.wr_acknowledge);
+      assume (!u_fifo.rd_request && !u_fifo.rd_acknowledge);
+      assume (u_fifo.u_wr_flush.quiet_q && u_fifo.u_rd_flush.quiet_q);
+      assume (!wr_flushing && !rd_flushing);
       assume (u_fifo.wr_gray_q == '0 && u_fifo.rd_gray_q == '0);
-      assume (u_fifo.wr_gray_seen == '0 && u_fifo.rd_gray_seen == '0);
-      assume (u_fifo.u_wr_gray_sync.meta_q == '0 && u_fifo.u_rd_gray_sync.meta_q == '0);
-      assume (u_fifo.wr_phase_seen == '0 && u_fifo.rd_phase_seen == '0);
-      assume (u_fifo.u_wr_phase_sync.meta_q == '0 && u_fifo.u_rd_phase_sync.meta_q == '0);
-      assume (!wr_ready && !wr_flushing && !rd_valid && !rd_flushing && !rd_cut);
-      assume (u_fifo.wr_up_q && u_fifo.wr_up_early_q && u_fifo.rd_up_q && u_fifo.rd_up_early_q);
-      assume (u_fifo.wr_age_q == '0 && u_fifo.rd_age_q == '0);
-      assume (u_fifo.wr_up_seen && u_fifo.u_wr_up_sync.meta_q);
-      assume (u_fifo.rd_up_seen && u_fifo.u_rd_up_sync.meta_q);
+      assume (u_fifo.u_wr_gray_sync.meta_q == '0 && u_fifo.wr_gray_seen == '0);
+      assume (u_fifo.u_rd_gray_sync.meta_q == '0 && u_fifo.rd_gray_seen == '0);
+      assume (!u_fifo.u_wr_hold_sync.meta_q && !u_fifo.wr_hold_seen);
+      assume (!u_fifo.u_wr_request_sync.meta_q && !u_fifo.wr_request_seen);
+      assume (!u_fifo.u_wr_acknowledge_sync.meta_q && !u_fifo.wr_acknowledge_seen);
+      assume (!u_fifo.u_rd_hold_sync.meta_q && !u_fifo.rd_hold_seen);
+      assume (!u_fifo.u_rd_request_sync.meta_q && !u_fifo.rd_request_seen);
+      assume (!u_fifo.u_rd_acknowledge_sync.meta_q && !u_fifo.rd_acknowledge_seen);
+      assume (wr_ready && !rd_valid && !rd_cut);
     end
   end
 
-  // Transfers as the ports define them; a side in reset completes none
+  // Resets of one side that begin while the flush of its own previous reset is still under way
+  // on that side. The interface specification leaves the outcome open once both sides have done
+  // this (Reset section), so one side at most may.
+  logic wr_own_pending;
+  logic rd_own_pending;
+  logic wr_rst_before;
+  logic rd_rst_before;
+  logic wr_again;
+  logic rd_again;
+  logic wr_again_seen;
+  logic rd_again_seen;
+
+  initial wr_own_pending = 1'b0;
+  initial rd_own_pending = 1'b0;
+  initial wr_rst_before = 1'b1;
+  initial rd_rst_before = 1'b1;
+  initial wr_again_seen = 1'b0;
+  initial rd_again_seen = 1'b0;
+
+  assign wr_again = wr_rst_before && !wr_rst_n && wr_own_pending;
+  assign rd_again = rd_rst_before && !rd_rst_n && rd_own_pending;
+
+  always_ff @(posedge wr_clk) begin
+    wr_rst_before <= wr_rst_n;
+    wr_again_seen <= wr_again_seen || wr_again;
+    if (!wr_rst_n) begin
+      wr_own_pending <= 1'b1;
+    end else if (!wr_flushing) begin
+      wr_own_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    rd_rst_before <= rd_rst_n;
+    rd_again_seen <= rd_again_seen || rd_again;
+    if (!rd_rst_n) begin
+      rd_own_pending <= 1'b1;
+    end else if (!rd_flushing) begin
+      rd_own_pending <= 1'b0;
+    end
+  end
+
+`ifndef UFD_BOTH_SIDES_AGAIN
+  always_comb begin
+    assume (!((wr_again_seen || wr_again) && (rd_again_seen || rd_again)));
+  end
+`endif
+
+  // Transfers as the ports define them, none while a side is in reset
   logic written;
   logic read;
 
@@ -175,7 +235,7 @@ module ufd_rdo_cdc_fifo_harness (
 
   assign take_a  = written && clean && pick_a && !taken_a;
   assign take_b  = written && clean && pick_b && taken_a && !taken_b;
-  assign wr_data = {take_b, take_a, payload};
+  assign wr_data = {take_b, take_a};
 
   always_ff @(posedge wr_clk) begin
     if (take_a) begin
@@ -201,10 +261,10 @@ module ufd_rdo_cdc_fifo_harness (
     if (read && live_b && (read_index == index_b)) begin
       out_b <= 1'b1;
     end
-    if (taken_a && rd_flushing) begin
+    if (live_a && rd_flushing) begin
       dropped_a <= 1'b1;
     end
-    if (taken_b && rd_flushing) begin
+    if (live_b && rd_flushing) begin
       dropped_b <= 1'b1;
     end
   end

@@ -1,19 +1,21 @@
-// Crossing FIFO power-up from any state: both resets low together for POWER_UP_EDGES edges of
-// each clock, then released in any order and held high
-module ufd_rdo_cdc_fifo_power_up_harness (
+// Crossing FIFO power-up from any state, with both reset pins low until each clock has sampled
+// its own, then released in any order
+module ufd_rdo_cdc_fifo_power_up_harness #(
+    parameter int unsigned FLUSH_BOUND = 28
+) (
     input logic       wr_clk,
     input logic       rd_clk,
     input logic       wr_release,
     input logic       rd_release,
     input logic       wr_valid,
-    input logic [3:0] wr_data,
+    input logic [1:0] wr_data,
     input logic       rd_ready
 );
 
   localparam int unsigned DEPTH = 4;
-  localparam int unsigned WIDTH = 4;
-  localparam int unsigned POWER_UP_EDGES = 5;
+  localparam int unsigned WIDTH = 2;
   localparam int unsigned RATIO = 2;
+  localparam int unsigned COUNT_W = $clog2(FLUSH_BOUND + 1);
 
   logic             wr_rst_n;
   logic             rd_rst_n;
@@ -43,31 +45,39 @@ module ufd_rdo_cdc_fifo_power_up_harness (
       .rd_cut     (rd_cut)
   );
 
-  // The clocks keep the stated ratio: at most RATIO edges of one between two edges of the other
-  logic       wr_toggle;
-  logic       rd_toggle;
-  logic       rd_toggle_at_wr;
-  logic       wr_toggle_at_rd;
+  // A clock input that is high in a step is an edge of that clock (see the proof script). A step
+  // without an edge changes nothing, so it is left out.
+  always_comb begin
+    assume (wr_clk || rd_clk);
+  end
+
+  // Clock ratio. Each clock counts its edges modulo four, and the other clock sees whether that
+  // count moved since its own last edge. A toggle would miss the two edges of a clock running
+  // at twice the rate.
+  logic [1:0] wr_count;
+  logic [1:0] rd_count;
+  logic [1:0] rd_count_at_wr;
+  logic [1:0] wr_count_at_rd;
   logic [1:0] wr_run;
   logic [1:0] rd_run;
 
-  initial wr_toggle = 1'b0;
-  initial rd_toggle = 1'b0;
-  initial rd_toggle_at_wr = 1'b0;
-  initial wr_toggle_at_rd = 1'b0;
+  initial wr_count = '0;
+  initial rd_count = '0;
+  initial rd_count_at_wr = '0;
+  initial wr_count_at_rd = '0;
   initial wr_run = '0;
   initial rd_run = '0;
 
   always_ff @(posedge wr_clk) begin
-    wr_toggle       <= !wr_toggle;
-    rd_toggle_at_wr <= rd_toggle;
-    wr_run          <= (rd_toggle != rd_toggle_at_wr) ? 2'd1 : wr_run + 1'b1;
+    wr_count       <= wr_count + 1'b1;
+    rd_count_at_wr <= rd_count;
+    wr_run         <= (rd_count != rd_count_at_wr) ? 2'd1 : wr_run + 1'b1;
   end
 
   always_ff @(posedge rd_clk) begin
-    rd_toggle       <= !rd_toggle;
-    wr_toggle_at_rd <= wr_toggle;
-    rd_run          <= (wr_toggle != wr_toggle_at_rd) ? 2'd1 : rd_run + 1'b1;
+    rd_count       <= rd_count + 1'b1;
+    wr_count_at_rd <= wr_count;
+    rd_run         <= (wr_count != wr_count_at_rd) ? 2'd1 : rd_run + 1'b1;
   end
 
   always_comb begin
@@ -75,61 +85,91 @@ module ufd_rdo_cdc_fifo_power_up_harness (
     assume (rd_run <= 2'(RATIO));
   end
 
-  // Both resets low from the start for POWER_UP_EDGES edges of each clock, then each rises once
-  logic [2:0] wr_edges;
-  logic [2:0] rd_edges;
-  logic       held;
+  // Reset pins and the reset registers of the top level, whose power-up values are free. A pin
+  // rises only once both clocks have sampled their pins, and then stays high.
+  logic wr_pin;
+  logic rd_pin;
+  logic wr_pin_high;
+  logic rd_pin_high;
+  logic wr_sampled;
+  logic rd_sampled;
 
-  initial wr_edges = '0;
-  initial rd_edges = '0;
-  initial wr_rst_n = 1'b0;
-  initial rd_rst_n = 1'b0;
+  initial wr_pin_high = 1'b0;
+  initial rd_pin_high = 1'b0;
+  initial wr_sampled = 1'b0;
+  initial rd_sampled = 1'b0;
 
-  assign held = (wr_edges == 3'(POWER_UP_EDGES)) && (rd_edges == 3'(POWER_UP_EDGES));
+  assign wr_pin = wr_pin_high || (wr_sampled && rd_sampled && wr_release);
+  assign rd_pin = rd_pin_high || (wr_sampled && rd_sampled && rd_release);
 
   always_ff @(posedge wr_clk) begin
-    if (wr_edges != 3'(POWER_UP_EDGES)) begin
-      wr_edges <= wr_edges + 1'b1;
-    end
-    wr_rst_n <= wr_rst_n || (held && wr_release);
+    wr_sampled  <= 1'b1;
+    wr_pin_high <= wr_pin;
+    wr_rst_n    <= wr_pin;
   end
 
   always_ff @(posedge rd_clk) begin
-    if (rd_edges != 3'(POWER_UP_EDGES)) begin
-      rd_edges <= rd_edges + 1'b1;
-    end
-    rd_rst_n <= rd_rst_n || (held && rd_release);
+    rd_sampled  <= 1'b1;
+    rd_pin_high <= rd_pin;
+    rd_rst_n    <= rd_pin;
   end
 
-  // One flush on each side, ending after the later reset, and no cut once the read side has
-  // registered its first output
-  logic wr_flushing_before;
-  logic rd_flushing_before;
-  logic wr_flush_ended;
-  logic rd_flush_ended;
+  // Progress of each side: reset seen by the FIFO, first edge out of reset, flush ended
+  logic               wr_reset_seen;
+  logic               rd_reset_seen;
+  logic               wr_out;
+  logic               rd_out;
+  logic               wr_flushing_before;
+  logic               rd_flushing_before;
+  logic               wr_flush_ended;
+  logic               rd_flush_ended;
+  logic               both_out;
+  logic [COUNT_W-1:0] wr_edges_out;
+  logic [COUNT_W-1:0] rd_edges_out;
 
+  initial wr_reset_seen = 1'b0;
+  initial rd_reset_seen = 1'b0;
+  initial wr_out = 1'b0;
+  initial rd_out = 1'b0;
   initial wr_flush_ended = 1'b0;
   initial rd_flush_ended = 1'b0;
+  initial wr_edges_out = '0;
+  initial rd_edges_out = '0;
+
+  assign both_out = wr_out && rd_out;
 
   always_ff @(posedge wr_clk) begin
+    wr_reset_seen      <= wr_reset_seen || !wr_rst_n;
+    wr_out             <= wr_out || (wr_reset_seen && wr_rst_n);
     wr_flushing_before <= wr_flushing;
-    if (wr_edges != 0 && wr_flushing_before && !wr_flushing) begin
+    if (wr_reset_seen && wr_flushing_before && !wr_flushing) begin
       wr_flush_ended <= 1'b1;
+    end
+    if (both_out && (wr_edges_out != COUNT_W'(FLUSH_BOUND))) begin
+      wr_edges_out <= wr_edges_out + 1'b1;
     end
   end
 
   always_ff @(posedge rd_clk) begin
+    rd_reset_seen      <= rd_reset_seen || !rd_rst_n;
+    rd_out             <= rd_out || (rd_reset_seen && rd_rst_n);
     rd_flushing_before <= rd_flushing;
-    if (rd_edges != 0 && rd_flushing_before && !rd_flushing) begin
+    if (rd_reset_seen && rd_flushing_before && !rd_flushing) begin
       rd_flush_ended <= 1'b1;
+    end
+    if (both_out && (rd_edges_out != COUNT_W'(FLUSH_BOUND))) begin
+      rd_edges_out <= rd_edges_out + 1'b1;
     end
   end
 
+  // One flush on each side with no cut, ended within the bound. The bound counts edges of each
+  // clock after the later side's first edge out of reset, so it is reached once the slower
+  // clock has run FLUSH_BOUND cycles.
   always_comb begin
-    if (rd_edges != 0) begin
+    if (rd_reset_seen) begin
       assert (!rd_cut);
     end
-    if (wr_edges != 0 && rd_edges != 0 && (!wr_rst_n || !rd_rst_n)) begin
+    if (wr_reset_seen && rd_reset_seen && (!wr_rst_n || !rd_rst_n)) begin
       assert (wr_flushing && rd_flushing);
     end
     if (wr_flush_ended) begin
@@ -138,9 +178,12 @@ module ufd_rdo_cdc_fifo_power_up_harness (
     if (rd_flush_ended) begin
       assert (!rd_flushing);
     end
+    if ((wr_edges_out == COUNT_W'(FLUSH_BOUND)) && (rd_edges_out == COUNT_W'(FLUSH_BOUND))) begin
+      assert (!wr_flushing && !rd_flushing);
+    end
   end
 
-  // A whole power-up flush is reachable within the bound
+  // A whole power-up flush on both sides
   always_comb begin
     cover (wr_flush_ended && rd_flush_ended);
   end
