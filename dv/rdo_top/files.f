@@ -15,4 +15,5 @@ dv/rdo_top/rdo_tests_power_up.sv
 dv/rdo_top/rdo_tests_memory_reset.sv
 dv/rdo_top/rdo_tests_reset_transfers.sv
 dv/rdo_top/rdo_tests_mutants.sv
+dv/rdo_top/rdo_tests_flush.sv
 dv/rdo_top/tb.sv

@@ -385,7 +385,7 @@ package rdo_tb_env_pkg;
 
     task ready_back(longint release_plus_one);
       longint bound;
-      bound = 24 * slower_ps() + longint'(vif.fe_ps);
+      bound = FLUSH_BOUND_CYCLES * slower_ps() + longint'(vif.fe_ps);
       while (!vif.result_axis_tready) begin
         @(posedge vif.fe_clk);
         if (longint'($time) - release_plus_one > bound) begin

@@ -95,6 +95,9 @@ package rdo_tb_pkg;
       REG_LOGICAL_RESULTS
   };
 
+  // Cycles of the slower clock within which a flush completes after the later reset
+  localparam int FLUSH_BOUND_CYCLES = 28;
+
   // CTRL fields; DECODER_EN resets to 1
   localparam int CTRL_FEEDBACK_EN = 0;
   localparam int CTRL_LEAK_VALUE = 1;

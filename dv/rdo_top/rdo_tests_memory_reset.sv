@@ -17,8 +17,10 @@ package rdo_tests_memory_reset_pkg;
   // Wait states of a table access whose bank is free in its setup cycle
   localparam int CAL_FREE_WAITS = 2;
 
-  // Read delays tried and readouts sent per shot log case
+  // Read delays tried and readouts sent per shot log case. Each delay is tried on four readouts,
+  // because the crossing moves a group by a cycle either way and two tries can both miss.
   localparam int DELAYS = 16;
+  localparam int LEARN_TRIES = 4;
   localparam int SHOT_READOUTS = 9;
 
   // clk edges of one transfer held across a core reset
@@ -489,21 +491,21 @@ package rdo_tests_memory_reset_pkg;
       first = env.scoreboard.readouts.size();
       base  = env.source.beats_sent;
       env.push_shaped(int'(KIND_MEASURE), 1, forced(0));
-      for (int readout = 1; readout <= 2 * DELAYS; readout++) begin
+      for (int readout = 1; readout <= LEARN_TRIES * DELAYS; readout++) begin
         env.push_shaped(int'(KIND_MEASURE), 0, forced(1));
       end
       env.push(int'(KIND_DATA), 0);
       foreach (hit[delay]) hit[delay] = 0;
-      for (int attempt = 0; attempt < 2 * DELAYS; attempt++) begin
+      for (int attempt = 0; attempt < LEARN_TRIES * DELAYS; attempt++) begin
         bit [31:0] value;
         bit iq;
         iq = attempt % 2 == 0;
         wait_group(base, attempt + 1);
-        repeat (attempt / 2) @(posedge env.vif.clk);
+        repeat (attempt / LEARN_TRIES) @(posedge env.vif.clk);
         env.apb.read(iq ? REG_SHOT_IQ : REG_SHOT_STATE, value);
         rdo_log::check(value == logged(0, iq), $sformatf(
                        "shot entry 0 reads %h under logging, expected %h", value, logged(0, iq)));
-        if (env.apb.last_waits > 1) hit[attempt/2] = 1;
+        if (env.apb.last_waits > 1) hit[attempt/LEARN_TRIES] = 1;
       end
       foreach (hit[delay]) if (hit[delay]) useful.push_back(delay);
       resync();

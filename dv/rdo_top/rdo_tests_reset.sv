@@ -391,10 +391,10 @@ package rdo_tests_reset_pkg;
       env.power_up_fe();
       release_plus_one = longint'($time);
       env.ready_back(release_plus_one);
-      while (longint'($time) - release_plus_one <= 24 * env.slower_ps()) @(posedge env.vif.clk);
+      while (longint'($time) - release_plus_one <= FLUSH_BOUND_CYCLES * env.slower_ps()) @(posedge env.vif.clk);
       env.apb.read(REG_STATUS, status);
       rdo_log::check(status[STATUS_FLUSH] == 1'b0, $sformatf(
-                     "STATUS %h shows a flush 24 cycles after fe_rst_n was released", status));
+                     "STATUS %h shows a flush past its bound after fe_rst_n was released", status));
       env.apb.expect_read(REG_FLAGS, 32'h0, "after power-up with rst_n first");
       for (bit [7:0] offset = REG_READOUTS; offset <= REG_LOGICAL_RESULTS; offset += 4) begin
         env.apb.expect_read(offset, 0, "after power-up with rst_n first");

@@ -11,6 +11,7 @@ module tb;
   import rdo_tests_memory_reset_pkg::*;
   import rdo_tests_reset_transfers_pkg::*;
   import rdo_tests_mutants_pkg::*;
+  import rdo_tests_flush_pkg::*;
 
   rdo_tb_if ports ();
 
@@ -128,6 +129,7 @@ module tb;
     if (test == null) test = memory_reset_test(name, env);
     if (test == null) test = reset_transfer_test(name, env);
     if (test == null) test = mutant_test(name, env);
+    if (test == null) test = flush_test(name, env);
     if (test == null) rdo_log::fail($sformatf("no test named %s", name));
     $display("test %s, seed %0d, fe %0d ps, clk %0d ps, phase %0d ps", name, seed, fe_ps, clk_ps,
              phase_ps);
