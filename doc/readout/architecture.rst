@@ -22,7 +22,8 @@ Module             Work
 =================  =====================================================================
 ufd_rdo_rx         start-beat search, beat count against the kind, TLAST check, two beats
                    packed into one entry of four results, a three-entry queue, TREADY
-ufd_rdo_cdc_fifo   eight entries in flops, Gray pointers with a wrap bit, flush handshake
+ufd_rdo_cdc_fifo   eight entries in flops, Gray pointers with a wrap bit
+ufd_rdo_cdc_flush  flush request and acknowledge of one side of the crossing FIFO
 ufd_sync           two-flop synchronizer, the only cell that a crossing signal enters
 ufd_rdo_disc       admission, four calibration banks, table access slots, the pipeline
                    from pop to state beat
@@ -47,29 +48,34 @@ Crossing
 
 The crossing FIFO (``ufd_rdo_cdc_fifo``) holds eight entries in flops written on ``fe_clk``. Each side keeps a Gray pointer with one wrap bit, and each pointer crosses to the other side through a ``ufd_sync`` pair. The write side is full when its pointer equals the synchronized read pointer with the two top bits inverted, and the read side is empty when its pointer equals the synchronized write pointer. ``wr_ready`` and ``rd_valid`` are registered from the next pointer value, so one write per ``fe_clk`` cycle and one read per ``clk`` cycle are possible. The head entry is registered into ``rd_data`` on ``clk``, loaded only from a slot whose write pointer has already crossed. That slot cannot change while it is read, so the storage read is the one path that crosses without a synchronizer.
 
-A reset of either side flushes the FIFO. Each side steps through four phases, and the phase itself crosses to the other side as a two-bit Gray code through its own ``ufd_sync``. Each side also sends an up flag through a one-bit ``ufd_sync``. The flag drops at the first edge that samples the side's reset and rises two edges after the reset ends, one edge after any phase change that the reset made.
+A reset of either side flushes the FIFO. Each side has a small handshake unit (``ufd_rdo_cdc_flush``) with three flags, hold, request and acknowledge, and each flag crosses to the other side through its own one-bit ``ufd_sync``. A reset raises the side's hold, which stops the other side within a synchronizer delay, and leaves the side owing a flush. Once out of reset and settled, the side raises its request as soon as it sees the other side's acknowledge down, and drops its hold one edge later. The other side answers a request whose hold is down by clearing its pointer and raising its acknowledge. The requester then clears its own pointer and withdraws its request, which settles what it owed. The acknowledge drops once the request is gone and the requester's pointer reads zero. Each side runs again after two edges in a row with no flag up on either side and nothing owed.
 
-=======  ====  =====================================================================
-Phase    Code  The side
-=======  ====  =====================================================================
-run      00    moves entries, and leaves on its own reset or when the other side is
-               in request or clear
-request  01    has stopped and holds its pointer, until it sees the other side in
-               request or clear
-clear    11    has cleared its pointer (on entry), and leaves once its own reset has
-               ended, the other side is up and in clear or done, and the other
-               side's pointer reads zero
-done     10    waits until the other side is up and no longer in clear, then returns
-               to run
-=======  ====  =====================================================================
+===========  ===============  ===========================================================
+Flag         After a reset    Up while
+===========  ===============  ===========================================================
+hold         1                the side owes a flush, until the edge after its request is
+                              up out of reset
+request      unchanged        the side owes a flush, from the first settled edge at which
+                              the other side's acknowledge is down, until that
+                              acknowledge is seen
+acknowledge  0                the other side's request is seen with its hold down, then
+                              while that request stays up, and after it drops until the
+                              other side's pointer reads zero
+===========  ===============  ===========================================================
 
-So a side clears its pointer only after the other side has stopped using it, and runs again only after the other side has cleared its own pointer and left reset. Neither side can finish a flush while the other is in reset, so the flush always ends after the later reset. A reset that arrives in request or clear joins the flush under way. One that starts in done is remembered as a pending flush, which starts straight after this one because the other side may already be running again. While both resets stay low for three edges the pending flush is dropped, because the flush under way then covers both resets. The phase registers are not cleared by the side resets: a reset is an input to the handshake, which is what lets a one-cycle pulse complete. ``wr_flushing`` and ``rd_flushing`` are registered and stay high from the first edge that samples the reset (or the other side's request) until the side is back in run. ``rd_cut`` pulses for one ``clk`` cycle when the read side, running out of reset with no flush pending and ``rd_flushing`` low, enters request because of the write side. It comes in the cycle after the last possible read, and reads stay blocked until the flush ends.
+A reset leaves the request as it is, so a request is never cut short and an acknowledge answers a request that is still up. A reset that comes while the request is up joins the flush under way. A reset that comes after the side has withdrawn, while the other side still acknowledges, holds its new request back until that acknowledge has dropped, and the hold keeps the other side stopped in between. The other side never answers a request while the hold is up, which covers a request flop that holds a power-up value through a short reset.
 
-At power-up the phases, pending flags, up flags and synchronizers hold arbitrary values. With both resets low together for five edges of each clock (five cycles of the slower clock, since the clock ratio is below two) every such state ends in exactly one flush, which completes after the later reset and reports no cut. Fewer edges are not enough, because each synchronizer must refill from the other side's reset before a side can tell a real request from a stale one. In a four-state simulation an unknown phase takes the done branch of the phase logic and stays in done until the other side is up, so the RTL leaves reset with known outputs. A gate-level netlist does not resolve this way: the phase logic holds an unknown phase, and resolving it in reset would need a phase to move backward, which a stale view of the other side can mistake for progress. The release check of the netlist therefore needs a known power-up value in the two phase registers.
+One case is left open. A reset clears the acknowledge, so a side that is reset while it acknowledges forgets that it has answered. If its view of the other side's request is still old when it settles, it answers that request a second time. When the other side has meanwhile been reset again during its own flush, it can take this late acknowledge as the answer to its new request. The two sides then leave the flush out of step, and the core can read a stale entry. So the Reset section of the interface specification leaves the outcome open when both sides are reset again during their own flushes, and the proof ``formal/rdo_cdc_fifo`` assumes that one side at most does so. Keeping the acknowledge through a reset would close the case, but a gate netlist started from X could then not leave reset with known outputs, because the acknowledge and the request would both hold unknown values.
 
-For example, a one-cycle ``fe_rst_n`` pulse puts the write side in request at edge F + 1. The core sees it two or three ``clk`` edges later, raises ``rd_cut`` at the next edge and clears its pointer a cycle after that. With ``S`` the ``clk`` edge after which the read side first sees the request, ``rd_cut`` is high from edge ``S + 1`` and the framing error reaches FLAGS and FRAMING_ERRS at edge ``S + 7``. The write side clears its own pointer once it sees the core's request, and each remaining step costs one synchronizer delay on the receiving side. In the unit testbench the flush ended at most 10 cycles of the slower clock after a reset of one side alone, and at most 13 after the later of two overlapping resets, against the 24 of the specification. ``wr_flushing`` rose at most 3 ``fe_clk`` cycles after edge R + 1 of a core reset.
+A side clears its pointer only in a cycle where it sees the other side's request or acknowledge, so only once the other side has stopped using that pointer. A side in reset holds its pointer. Every flop of the handshake except the request is reset by its own side's reset, and the request is known from the first settled edge on. What the handshake also needs is a view of the other side that is not stale, because the synchronizer flops are not reset and start with arbitrary values. For that, a side ignores the other side's flags for three edges after its own reset ends. At power-up the other side's first reset edge can fall just before our first edge out of reset, and the two synchronizer stages then show its reset values from the third edge on. So one edge of each clock with both resets low is enough for a power-up, in either release order, and every power-up state gives exactly one flush and no cut. A gate netlist started from X also leaves reset with every control output known (``make gls_rdo``).
 
-Every signal that crosses is a Gray pointer, a Gray-coded phase or an up flag, so it changes by one bit per edge of its own clock and the far side sees either the old or the new value. Phases only ever move forward, so a side's view of the other is never older than the phase it last acted on. The one multi-bit change, the pointer clear, happens only while the other side is in a phase that ignores that pointer. A pointer is cleared at the same edge as its phase moves to clear, so once a side sees the other in clear or done, each synchronized pointer bit only moves toward zero, and reading zero means the clear has fully arrived. The synchronizer flops are not reset, because a reset value would show the far side as idle and empty for two cycles, long enough for the handshake to act on it.
+A side waits for two quiet edges because flags that change at one edge of the other side reach it through separate synchronizers and can arrive one edge apart. When a side is reset while it acknowledges, for example, its acknowledge drops at the same edge as its hold rises, and the other side may see the drop first.
+
+The flush ends after the later reset, because a side in reset still owes its flush and keeps its hold up. A reset on a side that is still flushing joins the flush on that side, and its hold keeps the other side in the flush too. The other side may already have finished and run for a few cycles before the new hold reaches it, and it then takes part in a second flush. ``wr_flushing`` and ``rd_flushing`` are registered. They are high from the first edge that samples the reset (or that sees a flag of the other side) until the side runs again. ``rd_cut`` pulses for one ``clk`` cycle when the read side was running and sees the write side's hold or request. It comes in the cycle after the last possible read, and reads stay blocked until the flush ends.
+
+For example, a one-cycle ``fe_rst_n`` pulse raises the write side's hold at edge F + 1. The core sees it two or three ``clk`` edges later, and at the next edge it raises ``rd_cut`` and stops. With ``S`` the ``clk`` edge after which the read side first sees the hold, ``rd_cut`` is high from edge ``S + 1`` and the framing error reaches FLAGS and FRAMING_ERRS at edge ``S + 7``. Three edges after its reset the write side raises its request, the core clears its pointer and acknowledges, and the write side clears its own pointer and withdraws. Each of these steps costs one synchronizer delay on the receiving side. In the unit testbench a flush ended at most 15.7 cycles of the slower clock after the later reset, and with synchronizers that resolve late at every crossing the power-up proof bounds it at 28.
+
+Every signal that crosses is a Gray pointer or a single flag, so it changes by one bit per edge of its own clock and the far side sees either the old or the new value. The one multi-bit change, the pointer clear, happens only while the other side has stopped. The requester clears its pointer at the edge where it drops its request, and the other side waits for that pointer to read zero before it drops its acknowledge. A sampled zero means every bit of the clear has arrived, because each bit of a cleared pointer only moves toward zero.
 
 Discriminator
 -------------

@@ -90,7 +90,7 @@ The reviewer also found that an experiment reopened by a sequence error after a 
 Faults found in the implemented block
 -------------------------------------
 
-These faults were found after the block was built, by tests and by power-up sweeps in simulation.
+These faults were found after the block was built, by tests, by power-up sweeps in simulation and by the proofs of the crossing FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +104,19 @@ These faults were found after the block was built, by tests and by power-up swee
      - high
      - The register block copies CAL_ADDR, its range check and SHOT_ADDR in every setup cycle into flops without reset and addresses the memories from the copy for the rest of the transfer. The shot log takes no result after edge ``R``. The Reset section gives the outcome.
      - ``rdo_top/reset_cal_*``, ``rdo_top/reset_shot_*``, ``rdo_top/reset_cal_out_of_range*``, ``rdo_top/reset_register_read*``, ``rdo_top/reset_shot_in_flight*``, and the register checker's assertions that every request carries the address of its setup cycle
-   * - Every flop starts at a random value, both resets are low for six core cycles and released together, and no beat is offered. From a few power-up states (the write side in done with its pending flag, the read side in clear) a second flush starts after the core has left reset and counts a framing error, so FLAGS reads 1.
+   * - Every flop starts at a random value, both resets are low for six core cycles and released together, and no beat is offered. From a few power-up states (the write side in done with its pending flag, the read side in clear) a second flush starts after the core has left reset and counts a framing error, so FLAGS reads 1. The handshake's phase and pending flops had no reset, and a gate netlist started from X kept them unknown.
      - medium
-     - Each side sends an up flag that drops with its reset and rises two edges after it, and a side leaves clear or done only while the other side is up. A debt of a second flush is dropped once both resets have been low together for three edges, and the core counts a cut only from a clean run. The handshake still steps only forward. A power-up needs both resets low together for five cycles of the slower clock.
-     - ``unit/rdo_cdc_fifo/power_up_*`` (every phase and pending combination forced), the proof ``formal/rdo_cdc_power_up``, ``rdo_top/power_up_*``, ``rdo_top/reg_reset_seed855``. Six ``rdo_top/power_up_*`` runs with one- or two-cycle resets still fail and are listed.
+     - The flush handshake was rebuilt as one unit per side (``ufd_rdo_cdc_flush``) with hold, request and acknowledge flags that cross as single bits. Every handshake flop but the request is reset, the request is known from the first settled edge, and a side ignores its view of the other side for three edges after its reset. One edge of each clock with both resets low is a complete power-up.
+     - ``unit/rdo_cdc_fifo/power_up_*`` (random values in every control and synchronizer flop, 300 power-ups per test), the proof ``formal/rdo_cdc_power_up`` (any state, one edge of each clock), all ``rdo_top/power_up_*`` runs, ``rdo_top/reg_reset_seed855``, ``make gls_rdo``
+   * - In the first version of the rebuilt handshake, a side is reset again after it has withdrawn its request, while the other side still acknowledges. Its new request goes up at once, the old acknowledge is taken as its answer, and the two sides leave the flush out of step, so the core reads an entry that the flush dropped (``unit/rdo_cdc_fifo/join_fe_fast``, seed 41).
+     - high
+     - A reset leaves the request as it is and raises the hold flag instead. A new request goes up only into a low acknowledge, and an acknowledge is raised only for a request whose hold is down.
+     - ``unit/rdo_cdc_fifo/join_*``, ``formal/rdo_cdc_fifo``
+   * - Both sides are reset again while their own flushes are under way, for example at power-up and then each a few cycles later. A side reset while it acknowledges forgets its answer and, from an old view of the other side's request, answers it again. The other side takes that as the answer to its own new request, and the core reads a stale entry (``formal/rdo_cdc_fifo/rdo_cdc_fifo_both_again.sby``, step 21).
+     - medium
+     - None in the design, because keeping the acknowledge through a reset would leave a gate netlist started from X unknown. The Reset section leaves the outcome open for this case and asks a system that pulses both resets to let one side's flush complete before it resets that side again.
+     - ``formal/rdo_cdc_fifo`` with one side at most reset again, ``rdo_cdc_fifo_both_again.sby`` (fails, outside ``make formal``)
+   * - The flush bound of 24 cycles of the slower clock counted two edges for each crossing. A synchronizer that takes a changing bit one edge late in every crossing makes a power-up flush last longer, and a bound of 26 fails.
+     - low
+     - The bound is 28 cycles of the slower clock.
+     - ``formal/rdo_cdc_power_up`` with late capture, and the bound checks of ``unit/rdo_cdc_fifo`` and ``rdo_top``

@@ -13,7 +13,7 @@ Constraints
 
 ``clk`` is 15.625 ns (64 MHz) and ``fe_clk`` 8.0 ns (125 MHz), with the decoder's uncertainty and clock-tree estimate. Ports are timed against virtual copies of their own clock (``clk_io``, ``fe_clk_io``) with the decoder's source latency range. Core ports take 4.0 ns of external delay at most and front-end ports 2.0 ns, a quarter of their cycle, with 0.15 ns (inputs) and 0.1 ns (outputs) at least.
 
-The two clocks are asynchronous groups with ``-allow_paths``, and every path between them is bounded by ``set_max_delay`` of one front-end period (8.0 ns, ``-ignore_clock_latency``). Only the crossing FIFO's Gray pointers and handshake phases cross, each into a synchronizer, plus the storage read, which is loaded into a core register only from a slot whose pointer has already crossed. The bound keeps the bits of a Gray pointer within one front-end cycle of each other and lets an entry settle before its pointer is seen.
+The two clocks are asynchronous groups with ``-allow_paths``, and every path between them is bounded by ``set_max_delay`` of one front-end period (8.0 ns, ``-ignore_clock_latency``). Only the crossing FIFO's Gray pointers and flush flags cross, each into a synchronizer, plus the storage read, which is loaded into a core register only from a slot whose pointer has already crossed. The bound keeps the bits of a Gray pointer within one front-end cycle of each other and lets an entry settle before its pointer is seen.
 
 Results
 -------
@@ -23,7 +23,7 @@ Measured on the RTL of this document's commit.
 =============================================  =================  ======================  ======================
 Figure                                         Target             Measured                Make target
 =============================================  =================  ======================  ======================
-Standard cells (hierarchical run)              under 25,000       42,906 (5,424 flops)    ``make readout_synth``
+Standard cells (hierarchical run)              under 25,000       43,020 (5,457 flops)    ``make readout_synth``
 SRAM macro bits                                under 49,152       45,056 (eleven macros)  ``make readout_synth``
 Setup slack, slow corner, ideal clocks         0 ns or more       +3.640 ns               ``make readout_synth``
 Input-to-output paths, ports without both      0 each             0, 0, 0                 ``make readout_synth``
@@ -42,14 +42,14 @@ Cells per unit in the hierarchical run:
 Unit                      Cells   Flops
 ========================  ======  =====
 four discriminator lanes  18,941  1,268
-crossing FIFO              7,058  1,297
+crossing FIFO              7,078  1,335
 round assembler            6,097    822
 receiver                   2,855    506
-register block             2,734    444
+register block             2,829    463
 logical unit               2,192    390
-discriminator control      2,119    624
-shot log                     412     20
-feedback                     341     27
+discriminator control      2,141    624
+shot log                     460     20
+feedback                     340     27
 ========================  ======  =====
 
-The cell target is missed by about 17,900 cells. The multipliers take 19,000 cells, and the rest of the block holds about 5,400 flops, of which the crossing FIFO's eight entries of 142 bits, the receiver's queue of three and the round assembler's outcome, stabilizer and round registers are most. Storage without reset, and a narrower FIFO entry, are the next steps.
+The cell target is missed by about 18,000 cells. The multipliers take 19,000 cells, and the rest of the block holds about 5,400 flops, of which the crossing FIFO's eight entries of 142 bits, the receiver's queue of three and the round assembler's outcome, stabilizer and round registers are most. Storage without reset, and a narrower FIFO entry, are the next steps.

@@ -312,13 +312,13 @@ Reset
 
 Each reset is registered once in its own domain before any unit sees it. Let edge ``R`` be the first ``clk`` edge at which ``rst_n`` is sampled low and ``H`` the first at which it is sampled high again. The reset register is low from edge ``R`` to edge ``H``, and the core units are reset at edges ``R + 1`` through ``H``. The handshake outputs are gated by the reset register, so from edge ``R`` on ``round_axis_tvalid``, ``decoder_axis_tready``, ``feedback_valid``, ``logical_valid``, ``pready``, ``pslverr`` and ``irq`` are low and ``prdata`` is 0, and no transfer completes into logic that is being reset. They stay quiet up to edge ``H + 1``, and every core port accepts transfers again from the cycle after edge ``H + 1``. An APB transfer whose setup phase falls in reset waits with PREADY low and completes after the reset. A CAL_DATA, SHOT_IQ or SHOT_STATE transfer that the core reset meets before it completes also completes after the reset, within the wait states of Calibration access or Shot log counted from the cycle after edge ``H + 1``. It is carried out on the word that CAL_ADDR or SHOT_ADDR addressed in its setup cycle, although the reset has cleared that register by then, and a CAL_DATA address outside the table answers with PSLVERR as usual. A write that its bank took before the reset is then stored a second time with the same value. The shot log writes no result after edge ``R``. Any other register transfer that the core reset meets before it completes is carried out after the reset on the registers as the reset left them, so a read returns what its register holds after the reset. ``dec_rst_n`` is the reset register itself, so it falls at edge ``R`` and rises at edge ``H``. One low sample is a complete reset. The fe domain follows the same rule with ``fe_clk``, ``fe_rst_n``, edges ``F`` and ``G``, and ``result_axis_tready`` is low from edge ``F``.
 
-The crossing FIFO is flushed after a reset of either side. Each reset crosses to the other side as a request and acknowledge handshake that completes even for a one-cycle pulse. While the flush is pending, the side in reset holds its pointer, the other side stops writing or reading, and both pointers are cleared once both sides have acknowledged. Entries in the FIFO are dropped. A reset during a flush joins it, unless its own side has already finished clearing, and then it starts another flush after this one. ``fe_rst_n`` counts a framing error only for a flush that it starts. Flush in progress shows in STATUS bit 20.
+The crossing FIFO is flushed after a reset of either side. The reset raises a request that crosses to the other side and completes even for a one-cycle pulse. The other side stops writing or reading, clears its pointer and acknowledges, and the side that was reset clears its own pointer once it has left reset and seen the acknowledge. Entries in the FIFO are dropped. Until the other side has stopped, the side in reset holds its pointer, so an entry is never read twice or after it was dropped. A reset on a side whose flush from its previous reset is still under way joins that flush. The other side may finish the flush before the new request reaches it, and a second flush then follows. This holds while only one of the two sides is reset again during its own flush. If both are, the FIFO can hand the core a stale entry after the flushes, so a system that pulses both resets must let the flush of one side complete (TREADY back for ``fe_rst_n``, STATUS bit 20 clear for ``rst_n``) before it resets that side again. ``fe_rst_n`` counts a framing error for a flush only when its request reaches the core side while that side runs, with ``rst_n`` high and no flush in progress. Flush in progress shows in STATUS bit 20.
 
 =====================  ==================================================================================
 Reset                  Effect
 =====================  ==================================================================================
 ``fe_rst_n`` alone     The receiver resets and the readout in flight is cut. ``result_axis_tready`` is
-                       low from edge ``F`` until the flush completes, at most 24 cycles of the slower
+                       low from edge ``F`` until the flush completes, at most 28 cycles of the slower
                        clock after edge ``G + 1``. The flush counts one framing error, and the readout it
                        cuts counts none of its own. The core ends the readout it was receiving as
                        damaged, and its round goes out. After the flush the receiver drops beats up to
@@ -327,17 +327,18 @@ Reset                  Effect
                        pairing entries not yet sent are dropped, and ``dec_rst_n`` resets the decoder
                        with the core. In the fe domain ``result_axis_tready`` goes low within 5
                        ``fe_clk`` cycles of edge ``R + 1`` and stays low until the flush completes, at
-                       most 24 cycles of the slower clock after edge ``H + 1``. Beats accepted from edge
+                       most 28 cycles of the slower clock after edge ``H + 1``. Beats accepted from edge
                        ``R`` until the flush completes are dropped. The receiver then drops beats up to
                        the next start beat.
 Both                   As both rows above; the last flush completes after the later reset ends. A flush
-                       that ``fe_rst_n`` starts counts its framing error only when the core is out of
-                       reset at its start. A flush that starts while both resets are low counts none,
-                       even when the core leaves reset first, so a power-up with both resets low leaves
-                       FLAGS clear. The framing error of a flush that ``fe_rst_n`` starts is counted at
-                       or before edge ``R`` of a core reset that begins before the flush completes, or
-                       not at all, so that core reset clears it and FLAGS and FRAMING_ERRS read 0 after
-                       it.
+                       whose request from ``fe_rst_n`` reaches the core side while ``rst_n`` is low or
+                       while a flush is in progress counts no framing error. At power-up both resets
+                       must be low together until each has been sampled low by at least one edge of
+                       its clock. From any power-up state, and with either reset released first, one
+                       flush then runs and completes after the later reset ends, and FLAGS stay clear.
+                       The framing error of a flush that ``fe_rst_n`` starts is counted at or before
+                       edge ``R`` of a core reset that begins before the flush completes, or not at
+                       all, so that core reset clears it and FLAGS and FRAMING_ERRS read 0 after it.
 =====================  ==================================================================================
 
 The calibration table and the shot log are memories and are not cleared by reset. Configuration registers return to their reset values on ``rst_n``.

@@ -60,13 +60,22 @@ Tests                             What they cover
 ``reset_owed``                    a core reset with trailers owed
 ``first_access_*``                each reset alone in mid-traffic, then a transfer on every port
                                   in the first cycle after it ends
-``power_up_*``                    both resets low from time 0 for 1, 2 or 6 cycles, released
-                                  together, rst_n first or fe_rst_n first, at three clock ratios
-                                  and over 56 power-up states. Exactly one flush follows, seen on
-                                  TREADY and STATUS bit 20 within its bound, FLAGS and every
-                                  counter read 0, and readouts then match the model. Calibration
-                                  words read before any write must differ, so a run that did not
-                                  start from a random state fails.
+``power_up_*``                    both resets low from time 0 for 1 to 6 edges of the slower
+                                  clock, released together, rst_n first or fe_rst_n first, at
+                                  three clock ratios and over 83 power-up states. Exactly one
+                                  flush follows, seen on TREADY and STATUS bit 20 within its
+                                  bound, FLAGS and every counter read 0, and readouts then match
+                                  the model. Calibration words read before any write must differ,
+                                  so a run that did not start from a random state fails.
+``flush_fe_pulse*``               fe_rst_n pulses of 1 to 40 edges with the core running: one
+                                  run of STATUS bit 20, TREADY back within the bound and then
+                                  steady, exactly one framing error
+``flush_core*_then_fe*``          a core reset of 1, 6 or 12 cycles, then an fe_rst_n pulse swept
+                                  from inside the reset to past the flush bound. A pulse that
+                                  reaches the core during its flush counts none, one after it
+                                  counts one, and one near the end may do either.
+``flush_fe_twice*``               two fe_rst_n pulses 0 to 16 edges apart: one or two framing
+                                  errors, two whenever STATUS shows two flushes
 ``reset_fe_then_core*``,          fe_rst_n pulses of 1 to 3 cycles, idle and with a readout in
 ``reset_fe_alone*``               flight, each followed 0 to 12 cycles after it ends by a core
                                   reset of 1 to 4 cycles. FLAGS and FRAMING_ERRS read 0 once both
@@ -98,7 +107,7 @@ Tests                             What they cover
 Unit benches
 ------------
 
-``unit/rdo_cdc_fifo`` runs the FIFO at ratios on both sides of 1 and near it, full with the reader stalled, at full rate on each side, and through one-cycle and long resets of each side, overlapping resets and a reset during a flush, 200 scenarios per test. Its scoreboard requires every entry read to be the next one written and no entry written before a flush to be read after it, and it checks the flush bounds of the specification in cycles.
+``unit/rdo_cdc_fifo`` runs the FIFO at ratios on both sides of 1 and near it, full with the reader stalled, at full rate on each side, and through one-cycle and long resets of each side, overlapping resets and a reset during a flush, 200 scenarios per test. Its scoreboard requires every entry read to be the next one written and no entry written before a flush to be read after it, and it checks the flush bounds of the specification in cycles. The power-up tests put random values into every flop of the flush units, the synchronizers, the pointers and the output flops, 300 times per test, hold both resets low for 1 to 6 edges (one edge of each clock in every fourth case) and release them in each order. Each side must flush exactly once, with no cut, within the bound, and traffic must then pass the scoreboard. ``join_*`` resets one side again while it still flushes, and its flushing output must fall only once. ``fe_into_core_flush_*`` sends a front-end reset into the flush of a core reset and expects no cut, and ``fe_cut_*`` expects exactly one cut, in the cycle after the last read, for a front-end reset while the core reads at full rate. The worst flush seen in these tests ended 15.7 cycles of the slower clock after the later reset, against the bound of 28, and ``wr_flushing`` rose at most 3.0 ``fe_clk`` cycles after edge R + 1 of a core reset.
 
 ``unit/rdo_disc`` writes the whole table through the table interface with extreme coefficients and offsets, streams entries at full rate with random counts, kinds, marks and grants, mixes in table accesses, and checks every state beat, the table slot and its wait bound, read-back, and that a table write is seen from the next lookup on. Each test must reach its own floors of forced slots, stalls, cuts and results exactly on a decision boundary.
 
@@ -110,14 +119,23 @@ System test
 Formal
 ------
 
-``formal/rdo_cdc_fifo`` checks the crossing FIFO with free-running clocks of any ratio and phase, at a depth of 4 entries, through resets of either side: no entry lost, duplicated or reordered, no read of an unwritten slot, and no entry written before a flush read after it. It is a bounded check of 20 steps of the free clocks (at most 10 edges of each clock), which reaches a complete flush by step 17. A run at 24 steps also passed, in 190 s, too close to the 300 s limit of ``make formal`` under load. k-induction lacks invariants for the synchronizer stages, and PDR did not finish within the time limit. The same properties run as concurrent assertions in the FIFO's checker in every simulation.
+In both proofs of the crossing FIFO every flop becomes a flop of the solver step that its clock enables, so each step holds an edge of either clock or of both, in any order. A stand-in for ``ufd_sync`` lets the first stage keep the old value of a bit that changed just before the edge, which models a synchronizer that resolves late.
+
+``formal/rdo_cdc_fifo`` checks the FIFO two entries deep with free clocks of any ratio and phase, through resets of either side at any time, of which one side at most is reset again while its own flush is under way: no entry lost, duplicated or reordered, no read of an unwritten slot, no entry written before a flush read after it, a pointer cleared only while the other side has stopped, and the cut rules. It is bounded at 26 steps, by which it reaches a complete flush (step 19) and a tagged entry dropped by a flush with the next one read after it (step 24). ``rdo_cdc_fifo_both_again.sby`` allows both sides to be reset again and fails at step 21, which is the case that the Reset section leaves open. ``make formal`` does not run it.
+
+``formal/rdo_cdc_power_up`` starts every flop of the FIFO and both reset registers of the top level at any value, holds both reset pins low until each clock has sampled its own once, and releases them in any order. It asserts no cut, both sides flushing while either reset is low, exactly one flush on each side, and the end of the flush within 28 cycles of the slower clock. It is bounded at 40 steps with clocks within a ratio of two, so the bound is checked where both clocks run at about one rate. A bound of 26 fails at step 35.
 
 Mutants
 -------
 
-``dv/mutants/readout.tsv`` holds the block's 30 deliberate test bugs, drawn once by ``dv/mutants/draw_mutants.py`` across its units (15 in control logic) and committed before any run. ``make mutants`` applies each to a copy of the tree and runs its tests. These are deliberate test bugs and never part of the product. A run of the whole table killed 23 of the 30. Six of the survivors (R01, R02, R07, R15, R18, R22) change only logic that nothing reads, and a Yosys equivalence run on the whole flattened top proved each of them equivalent, but no eqy proof is part of the flow yet. R05 selects past the top of a vector, which slang rejects and Verilator reads as zero. ``make mutants`` runs the rows of the units whose rows are all killed: the crossing FIFO, the discriminator, the logical unit, the shot log and the feedback unit (14 rows).
+``dv/mutants/readout.tsv`` holds the block's 29 deliberate test bugs, drawn by ``dv/mutants/draw_mutants.py`` across its units and committed before any run. A row whose line is gone leaves the table and is replaced by a new draw from the same unit, as R31 to R33 replaced R11, R12 and R14 when the flush handshake moved into ``ufd_rdo_cdc_flush``. ``make mutants`` applies each to a copy of the tree and runs its tests. These are deliberate test bugs and never part of the product. A run of the whole table killed 22 of the 29. Six of the survivors (R01, R02, R07, R15, R18, R22) change only logic that nothing reads, and a Yosys equivalence run on the whole flattened top proved each of them equivalent, but no eqy proof is part of the flow yet. R05 selects past the top of a vector, which slang rejects and Verilator reads as zero. ``make mutants`` runs the rows of the units whose rows are all killed: the crossing FIFO, the discriminator, the logical unit, the shot log and the feedback unit (13 rows).
+
+Gate-level test
+---------------
+
+``make gls_rdo`` runs the netlist of ``make readout_synth`` in Icarus from an unknown start, with the resets released together after one ``clk`` edge, ``rst_n`` first, ``fe_rst_n`` first, and together after eight ``clk`` cycles. In every case each control output must be known at every edge after the flush, STATUS, FLAGS and FRAMING_ERRS must read 0, and three experiments must match the reference model in every feedback beat, round beat and logical result.
 
 Not run yet
 -----------
 
-Coverage of the readout RTL, a gate-level test and a layout of the block have not been run.
+Coverage of the readout RTL and a layout of the block have not been run.

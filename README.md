@@ -61,9 +61,10 @@ The RTL file list is `rtl/ufd.f` (top module `ufd_top`), and `rtl/ufd_sva.f` add
 | `make readout_rate` | the readout block's rate and latency run over 10,000 readouts |
 | `make gls` | the netlist of `make synth` in Icarus, from X, against the reference model |
 | `make gls_pnr` | the same test on the routed netlist of `make pnr` |
+| `make gls_rdo` | the readout block's netlist of `make readout_synth` in Icarus, from X, in four reset release orders, against the reference model |
 | `make pnr` | layout of the whole block in the OpenROAD flow, then the checks of `syn/pnr_report.py` |
 
-CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` as timed stages, and fails when any stage fails. `make latency`, `make accuracy`, `make synth`, `make readout_synth`, `make readout_rate`, `make gls`, `make gls_pnr` and `make pnr` run outside CI. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
+CI runs `bash .ci/run`, which checks its tools, installs missing Debian build packages and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` as timed stages, and fails when any stage fails. `make latency`, `make accuracy`, `make synth`, `make readout_synth`, `make readout_rate`, `make gls`, `make gls_pnr`, `make gls_rdo` and `make pnr` run outside CI. The testbench is plain SystemVerilog under Verilator 5.052 with the C reference model in `dv/model` linked over DPI-C. Every run starts from random flop and memory contents.
 
 ## Results
 
@@ -122,16 +123,17 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Readout tests | all pass | 158 of 164 top-level tests, 33 FIFO, 13 discriminator and 17 model tests pass; the other 6 are the listed known failures of power-ups with resets shorter than five cycles (Known issues) | `make test` |
+| Readout tests | all pass | all 183 top-level tests, 44 FIFO, 13 discriminator and 17 model tests pass | `make test` |
 | System test with the released decoder | all pass | 15 of 15 pass. Logical failures against the prepared logical value: 0 of 380 experiments at p = q = 0.3 % and 1 %, 5 of 100 at 2 % | `make test` |
 | Cycles with `result_axis_tready` low under a beat, 10,000 readouts at full rate | 0 | 0 | `make readout_rate` |
 | Feedback latency, worst case | 12 `clk` cycles | 9 | `make readout_rate` |
 | Round latency, worst case | 20 `clk` cycles | 13 | `make readout_rate` |
-| Standard cells, hierarchical run | under 25,000 | 42,906 (missed) | `make readout_synth` |
+| Standard cells, hierarchical run | under 25,000 | 43,020 (missed) | `make readout_synth` |
 | SRAM macro bits | under 49,152 | 45,056 (eleven macros) | `make readout_synth` |
 | Setup slack at the slow corner, both clocks, ideal clock | 0 ns or more | +3.640 ns | `make readout_synth` |
-| Crossing FIFO proofs | pass | bounded: 20 steps of free-running clocks, and 54 steps from any state through a power-up with both resets low for five cycles of each clock | `make formal` |
-| Mutants | 30 killed, at most two waived | 22 of 29 killed, the other 7 listed below; R13 left the table when the crossing FIFO rewrote its line; the 13 rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
+| Crossing FIFO proofs | pass | bounded, with synchronizers that may resolve a changing bit late: 26 steps of free clocks of any ratio with resets of either side at any time, one side at most reset again during its own flush; 40 steps from any state through a power-up with one edge of each clock, one flush on each side ending within 28 cycles of the slower clock | `make formal` |
+| Gate-level test | passes, control outputs known after reset | passes on the netlist of the cell row from X in four reset release orders, one edge of each clock among them: every control output is known after the flush, FLAGS and FRAMING_ERRS read 0, and three experiments match the model beat for beat | `make gls_rdo` |
+| Mutants | 30 killed, at most two waived | 22 of 29 killed, the other 7 listed below; R31 to R33 replace the crossing FIFO's rows R11, R12 and R14, whose lines the new flush handshake removed, and are killed; the 13 rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
 
 Not run yet on this block: coverage, a gate-level test and a layout.
 
@@ -151,7 +153,7 @@ Not run yet on this block: coverage, a gate-level test and a layout.
 | Some register sampling tests place their events from internal links | The `regs_sample` tests can place only overflow and framing events from the ports. Stores, hand-offs, sequence errors and aborts are taken from the round link, the hand-off link and two internal event signals, and the backlog is compared only until shortly after the first window's trigger round, because the release of rounds cannot be placed from the ports. |
 | The top-level APB master drives the bus with blocking assignments one time unit after the edge | With nonblocking assignments at the edge, PSEL was seen low in the second setup phase of back-to-back transfers under Verilator. The cause was not found in small examples. The block's side was not affected, and the unit bench and the gate-level bench drive back-to-back transfers without it. |
 | Two mutant rows are waived | Their fault reads one bit past a three-bit vector, which the simulator returns as the 0 that the original line shifts in (`dv/mutants/waivers.tsv`). The draw script labels a row as control logic by keywords, so a few rows on port grants and abort clears count as data. |
-| Readout: the cell target is missed | `make readout_synth` gives 42,906 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
-| Readout: a power-up with resets shorter than five cycles can run a second flush | The crossing FIFO's handshake steps only forward, and each side holds its flush until the other side's reset has ended (Readout architecture, section Crossing). With both resets low together for at least five cycles of the slower clock, every power-up state gives exactly one flush and no framing error (`unit/rdo_cdc_fifo/power_up_*`, the proof `formal/rdo_cdc_power_up`, and 68 of the 74 `rdo_top/power_up_*` runs). With one or two cycles, the synchronizers and the pending flags can still hold their power-up values, and a second flush can follow. The 6 runs with such resets are listed known failures. A gate-level netlist of the FIFO keeps its two phase registers unknown from an unknown start, although the RTL resolves, so the netlist's release check needs a known power-up value there. |
+| Readout: the cell target is missed | `make readout_synth` gives 43,020 cells against 25,000. The sixteen Booth multipliers take about 19,000, and the crossing FIFO, the receiver's queue and the round assembler's registers most of the rest (Readout implementation notes, section Results). Flattened synthesis gave 81,246, because ABC buffered nearly every net. |
+| Readout: both sides reset again during their own flushes | A side that is reset while it acknowledges the other side's flush request forgets its answer, and from an old view of that request it can answer it a second time. If the other side has meanwhile been reset again during its own flush, it can take that answer for its new request, and the core can read a stale entry. The proof `formal/rdo_cdc_fifo/rdo_cdc_fifo_both_again.sby` shows this at step 21; it is not part of `make formal`. The interface specification leaves this case open (Reset section), and `formal/rdo_cdc_fifo` passes with one side at most reset again. Keeping the acknowledge through a reset would close it, but a gate netlist started from X would then not leave reset with known outputs (Readout architecture, section Crossing). |
 | Readout: seven mutants survive | R01, R02, R07, R15, R18 and R22 change an unused sink's parity, widen a part-select or a loop past what is read, or write a slot that the next statement overwrites. A Yosys equivalence run by hand (`equiv_make`, `equiv_simple -seq 2`, `equiv_induct -seq 2` on the whole flattened top, mutated against original) proved each of the six equivalent, but that is no eqy or mcy proof in the flow (eqy on the whole top did not finish in time). R05 selects past the top of a 120-bit vector, which slang and Yosys reject and Verilator reads as zero, so it survives its tests. The receiver, lane, round assembler and register block stay out of `make mutants` until these are settled; R04 is killed by the `reset_short_readouts` tests. |
-| Readout: the crossing FIFO's proof is bounded | 20 steps of free-running clocks, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. Simulation and the proof treat each synchronizer as exactly two flops. |
+| Readout: the crossing FIFO's proofs are bounded | 26 steps for the FIFO and 40 for the power-up, which reach a complete flush; k-induction lacked invariants for the synchronizer stages. The power-up proof checks the flush bound only where both clocks run at about one rate at that depth. Simulation treats each synchronizer as exactly two flops. |
