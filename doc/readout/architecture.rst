@@ -67,7 +67,7 @@ A reset leaves the request as it is, so a request is never cut short and an ackn
 
 One case is left open. A reset clears the acknowledge, so a side that is reset while it acknowledges forgets that it has answered. If its view of the other side's request is still old when it settles, it answers that request a second time. When the other side has meanwhile been reset again during its own flush, it can take this late acknowledge as the answer to its new request. The two sides then leave the flush out of step, and the core can read a stale entry. So the Reset section of the interface specification leaves the outcome open when both sides are reset again during their own flushes, and the proof ``formal/rdo_cdc_fifo`` assumes that one side at most does so. Keeping the acknowledge through a reset would close the case, but a gate netlist started from X could then not leave reset with known outputs, because the acknowledge and the request would both hold unknown values.
 
-A side clears its pointer only in a cycle where it sees the other side's request or acknowledge, so only once the other side has stopped using that pointer. A side in reset holds its pointer. Every flop of the handshake except the request is reset by its own side's reset, and the request is known from the first settled edge on. What the handshake also needs is a view of the other side that is not stale, because the synchronizer flops are not reset and start with arbitrary values. For that, a side ignores the other side's flags for three edges after its own reset ends. At power-up the other side's first reset edge can fall just before our first edge out of reset, and the two synchronizer stages then show its reset values from the third edge on. So one edge of each clock with both resets low is enough for a power-up, in either release order, and every power-up state gives exactly one flush and no cut. A gate netlist started from X also leaves reset with every control output known (``make gls_rdo``).
+A side clears its pointer only in a cycle where it sees the other side's request or acknowledge, so only once the other side has stopped using that pointer. A side in reset holds its pointer, because the other side may still be reading it, so the pointers have no reset of their own, and the flush that every reset starts clears both. Every flop of the handshake except the request is reset by its own side's reset, and the request is known from the first settled edge on. What the handshake also needs is a view of the other side that is not stale, because the synchronizer flops are not reset and start with arbitrary values. For that, a side ignores the other side's flags for three edges after its own reset ends. At power-up the other side's first reset edge can fall just before our first edge out of reset, and the two synchronizer stages then show its reset values from the third edge on. So one edge of each clock with both resets low is enough for a power-up, in either release order, and every power-up state gives exactly one flush and no cut. A gate netlist started from X also leaves reset with every control output known (``make gls_rdo``).
 
 A side waits for two quiet edges because flags that change at one edge of the other side reach it through separate synchronizers and can arrive one edge apart. When a side is reset while it acknowledges, for example, its acknowledge drops at the same edge as its hold rises, and the other side may see the drop first.
 

@@ -90,7 +90,7 @@ The reviewer also found that an experiment reopened by a sequence error after a 
 Faults found in the implemented block
 -------------------------------------
 
-These faults were found after the block was built, by tests, by power-up sweeps in simulation and by the proofs of the crossing FIFO.
+These faults were found after the block was built, by tests, by power-up sweeps in simulation, by the proofs of the crossing FIFO and by a review of the rebuilt flush handshake with an exhaustive model of it. The same review notes that the FIFO's pointers have no reset, which the Crossing section of the architecture explains.
 
 .. list-table::
    :header-rows: 1
@@ -112,6 +112,10 @@ These faults were found after the block was built, by tests, by power-up sweeps 
      - high
      - A reset leaves the request as it is and raises the hold flag instead. A new request goes up only into a low acknowledge, and an acknowledge is raised only for a request whose hold is down.
      - ``unit/rdo_cdc_fifo/join_*``, ``formal/rdo_cdc_fifo``
+   * - In the first version of the rebuilt handshake, a side is reset while it acknowledges. Its acknowledge drops after one cycle, the other side takes that pulse as its answer, and once settled the first side acknowledges the withdrawn request again from an old view of it. The other side clears its pointer again after it has resumed, and an entry accepted in between is lost (an exhaustive model of that version with synchronizers that resolve a changing bit late).
+     - medium
+     - The side that was reset keeps the other side stopped with its hold and its own request until its view of the other side is current, and it acknowledges only a request whose hold is down.
+     - ``formal/rdo_cdc_fifo`` (late capture, each side reset at any time)
    * - Both sides are reset again while their own flushes are under way, for example at power-up and then each a few cycles later. A side reset while it acknowledges forgets its answer and, from an old view of the other side's request, answers it again. The other side takes that as the answer to its own new request, and the core reads a stale entry (``formal/rdo_cdc_fifo/rdo_cdc_fifo_both_again.sby``, step 21).
      - medium
      - None in the design, because keeping the acknowledge through a reset would leave a gate netlist started from X unknown. The Reset section leaves the outcome open for this case and asks a system that pulses both resets to let one side's flush complete before it resets that side again.
