@@ -128,15 +128,20 @@ def tie_outputs(text, instances, values, path):
         handle.write("".join(pieces))
 
 
-def write_delays(folder, netlist, flops, cells, delay):
-    """One SDF per flop master with its clock-to-output delay, the task that applies it to every
-    flop and a monitor that reports any flop output that moves with the clock edge instead."""
+def write_sdf_files(folder, flops, cells, delay):
+    """One SDF per flop master with its clock-to-output delay."""
     for master in sorted({master for master, _ in flops}):
         outputs, clock = cells[master]
         paths = " ".join(f"(IOPATH {clock} {pin} ({delay}))" for pin in outputs)
         with open(os.path.join(folder, f"flop_delay_{master}.sdf"), "w", encoding="utf-8") as sdf:
             sdf.write(f'(DELAYFILE\n (SDFVERSION "3.0")\n (TIMESCALE 1ns)\n'
                       f' (CELL (CELLTYPE "{master}") (INSTANCE)\n  (DELAY (ABSOLUTE {paths})))\n)\n')
+
+
+def write_delays(folder, netlist, flops, cells, delay):
+    """The SDF files, the task that applies them to every flop and a monitor that reports any
+    flop output that moves with the clock edge instead."""
+    write_sdf_files(folder, flops, cells, delay)
 
     # The SDF reader of Icarus splits instance paths at every dot, escaped or not, so each flop is
     # annotated as a scope of its own

@@ -5,26 +5,11 @@ import os
 import re
 import sys
 
+# The Liberty reader and the SDF writer of the decoder's gate-level bench
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "gls"))
+from reset_flops import INSTANCE, read_cells, write_sdf_files  # noqa: E402
+
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\((.*?)\);(.*?)^endmodule\b", re.MULTILINE | re.DOTALL)
-INSTANCE = re.compile(r"^\s*(\\\S+|\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
-LIBERTY_CELL = re.compile(r"\bcell\s*\(\s*\"?(\w+)\"?\s*\)")
-LIBERTY_PIN = re.compile(r"\bpin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{\s*direction\s*:\s*\"?(\w+)")
-CLOCKED_ON = re.compile(r"\bclocked_on\s*:\s*\"?!?\s*(\w+)")
-
-
-def read_cells(path):
-    """Output pins of every cell in a Liberty file, and the clock pin of each flop."""
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read()
-    starts = list(LIBERTY_CELL.finditer(text))
-    cells = {}
-    for number, start in enumerate(starts):
-        end = starts[number + 1].start() if number + 1 < len(starts) else len(text)
-        body = text[start.end():end]
-        outputs = [pin for pin, direction in LIBERTY_PIN.findall(body) if direction == "output"]
-        clock = CLOCKED_ON.search(body) if re.search(r"\bff\s*\(", body) else None
-        cells[start.group(1)] = (outputs, clock.group(1) if clock else None)
-    return cells
 
 
 def reference(name):
@@ -79,13 +64,7 @@ def main():
     if not flops:
         sys.exit("no flop found under the top")
 
-    # One SDF per flop master
-    for master in sorted({master for master, _ in flops}):
-        outputs, clock = cells[master]
-        paths = " ".join(f"(IOPATH {clock} {pin} ({options.clock_to_output}))" for pin in outputs)
-        with open(os.path.join(options.out, f"flop_delay_{master}.sdf"), "w", encoding="utf-8") as sdf:
-            sdf.write(f'(DELAYFILE\n (SDFVERSION "3.0")\n (TIMESCALE 1ns)\n'
-                      f' (CELL (CELLTYPE "{master}") (INSTANCE)\n  (DELAY (ABSOLUTE {paths})))\n)\n')
+    write_sdf_files(options.out, flops, cells, options.clock_to_output)
 
     # Icarus splits SDF instance paths at every dot, escaped or not, so each flop is annotated as
     # a scope of its own
