@@ -226,14 +226,18 @@ module tb;
   end
 
   // Edge bookkeeping, and the flush deadline counted from the later of edges G + 1 and H + 1
-  always @(posedge clk) begin
-    core_edge = core_edge + 1;
-    if (core_high_edge == 0 && rst_n) core_high_edge = core_edge;
-    if (core_high_edge != 0 && core_edge == core_high_edge + 1) core_plus_one_time = $realtime;
+  task automatic arm_flush_deadline();
     if (core_plus_one_time >= 0.0 && fe_plus_one_time >= 0.0 && flush_deadline < 0.0) begin
       flush_deadline = (core_plus_one_time > fe_plus_one_time ? core_plus_one_time : fe_plus_one_time)
           + FLUSH_CYCLES * CORE_PERIOD;
     end
+  endtask
+
+  always @(posedge clk) begin
+    core_edge = core_edge + 1;
+    if (core_high_edge == 0 && rst_n) core_high_edge = core_edge;
+    if (core_high_edge != 0 && core_edge == core_high_edge + 1) core_plus_one_time = $realtime;
+    arm_flush_deadline();
     check_core_edge();
   end
 
@@ -241,10 +245,7 @@ module tb;
     fe_edge = fe_edge + 1;
     if (fe_high_edge == 0 && fe_rst_n) fe_high_edge = fe_edge;
     if (fe_high_edge != 0 && fe_edge == fe_high_edge + 1) fe_plus_one_time = $realtime;
-    if (core_plus_one_time >= 0.0 && fe_plus_one_time >= 0.0 && flush_deadline < 0.0) begin
-      flush_deadline = (core_plus_one_time > fe_plus_one_time ? core_plus_one_time : fe_plus_one_time)
-          + FLUSH_CYCLES * CORE_PERIOD;
-    end
+    arm_flush_deadline();
     check_fe_edge();
   end
 
