@@ -37,7 +37,7 @@ Top-level tests
 
 The random tests draw phenomenological noise from the model's generator, send it through the input stream and compare everything that comes out. The output stalls at random (``+stall`` per cycle, ``+stall_window`` for long holds), and the input has random gaps (``+gap``). Besides the comparison with the model, the sink checks on its own that the records of each experiment are numbered 0, 1, 2 and so on, modulo 65536.
 
-Every test also checks the ports in every cycle against the Reset and Registers sections of the interface specification. The block registers ``rst_n``, so the first edge that samples it low is still a normal edge. A transfer at that edge counts for the source, the sink and the model, and the model is reset with the units one edge later. From that edge on, as long as ``rst_n`` was low one edge earlier, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` must be low and ``prdata`` 0. The APB master expects PREADY, PSLVERR and PRDATA low outside the access phase and PRDATA 0 in the access phase of a write. Every access must complete without a wait state, except one whose setup phase falls in a cycle where the block is still in reset, which must take exactly one. At the first edge after power-up the units have not yet seen their own reset, so the bound checkers are switched off for that edge alone.
+Every test also checks the ports in every cycle against the Reset and Registers sections of the interface specification. The block registers ``rst_n``, so the first edge that samples it low is still a normal edge. A transfer at that edge counts for the source, the sink and the model, and the model is reset with the units one edge later. From that edge on, as long as ``rst_n`` was low one edge earlier, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` must be low and ``prdata`` 0. The APB master expects PREADY, PSLVERR and PRDATA low outside the access phase and PRDATA 0 in the access phase of a write. Every access must complete without a wait state, except one whose setup phase falls in reset: a setup phase in the first cycle with ``rst_n`` high takes exactly one wait state, and an earlier one completes in the same cycle as that one. At the first edge after power-up the units have not yet seen their own reset, so the bound checkers are switched off for that edge alone.
 
 =========================  =====================================================================
 Test                       What it shows

@@ -135,7 +135,7 @@ Its documents are in `doc/readout/`: `interface.rst` (ports, streams, registers,
 | Gate-level test | passes, control outputs known after reset | passes on the netlist of the cell row from X in four reset release orders, one edge of each clock among them: every control output is known after the flush, FLAGS and FRAMING_ERRS read 0, and three experiments match the model beat for beat | `make gls_rdo` |
 | Mutants | 30 killed, at most two waived | 22 of 29 killed, the other 7 listed below; R31 to R33 replace the crossing FIFO's rows R11, R12 and R14, whose lines the new flush handshake removed, and are killed; the 13 rows of the 5 units whose rows are all killed run in `make mutants` | `make mutants` |
 
-Not run yet on this block: coverage, a gate-level test and a layout.
+Not run yet on this block: coverage and a layout.
 
 ## Known issues
 
