@@ -70,7 +70,7 @@ $(RDO_SYNTH_OUT)/1_2_yosys.v:
 gls_rdo: $(MODEL_LIB) $(GLS_RDO_NETLIST)
 	@test -f $(GLS_RDO_NETLIST) || { echo "no netlist at $(GLS_RDO_NETLIST)"; exit 1; }
 	mkdir -p $(GLS_RDO_DIR)
-	$(CC) $(CFLAGS_C) -Isw dv/gls_rdo/gls_rdo_vectors.c $(MODEL_LIB) -lm -o $(GLS_RDO_DIR)/gls_rdo_vectors
+	$(CC) $(CFLAGS_C) -Isw -Idv/gls dv/gls_rdo/gls_rdo_vectors.c $(MODEL_LIB) -lm -o $(GLS_RDO_DIR)/gls_rdo_vectors
 	$(GLS_RDO_DIR)/gls_rdo_vectors $(GLS_RDO_SEED) $(GLS_RDO_EXPERIMENTS) $(GLS_RDO_DIR)
 	python3 dv/gls_rdo/netlist_flops.py --netlist $(GLS_RDO_NETLIST) --out $(GLS_RDO_DIR) \
 	  --stdcell-lib $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib

@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gls_output.h"
 #include "ufd_model.h"
 
 #define BEATS_PER_ROUND 4
@@ -12,18 +13,6 @@
 static unsigned long long beat_word(uint32_t data, int last, int user) {
   return (unsigned long long)data | ((unsigned long long)(last & 1) << 32) |
          ((unsigned long long)(user & 3) << 33);
-}
-
-static FILE *open_output(const char *folder, const char *name) {
-  char path[4096];
-  FILE *file;
-  snprintf(path, sizeof path, "%s/%s", folder, name);
-  file = fopen(path, "w");
-  if (file == NULL) {
-    perror(path);
-    exit(1);
-  }
-  return file;
 }
 
 int main(int argc, char **argv) {

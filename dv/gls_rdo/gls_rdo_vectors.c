@@ -3,6 +3,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 
+#include "gls_output.h"
 #include "ufd_rdo_model.h"
 #include "ufd_rdo_regs.h"
 
@@ -35,18 +36,6 @@ static uint32_t bench_random(void) {
   bench_state ^= bench_state >> 7;
   bench_state ^= bench_state << 17;
   return (uint32_t)(bench_state >> 16);
-}
-
-static FILE *open_output(const char *folder, const char *name) {
-  char path[4096];
-  FILE *file;
-  snprintf(path, sizeof path, "%s/%s", folder, name);
-  file = fopen(path, "w");
-  if (file == NULL) {
-    perror(path);
-    exit(1);
-  }
-  return file;
 }
 
 static uint32_t result_word(int kind, int qubit) {
@@ -221,7 +210,7 @@ int main(int argc, char **argv) {
 
   file = open_output(folder, "counts.memh");
   fprintf(file, "%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n",
-          (unsigned)experiments, (unsigned)(241 * CAL_WORDS),
+          (unsigned)experiments, (unsigned)((RDO_DATA_QUBITS + RDO_MEASURE_QUBITS) * CAL_WORDS),
           (unsigned)(sizeof cal_reads / sizeof cal_reads[0]), (unsigned)input_beats,
           (unsigned)decoder_beats, (unsigned)feedback_beats, (unsigned)round_beats,
           (unsigned)logical_results,
