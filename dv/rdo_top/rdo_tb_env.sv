@@ -64,6 +64,16 @@ package rdo_tb_env_pkg;
       return vif.fe_ps > vif.clk_ps ? longint'(vif.fe_ps) : longint'(vif.clk_ps);
     endfunction
 
+    // Flush bound of the Reset table, after edge G + 1 or H + 1
+    function longint flush_bound_ps();
+      return FLUSH_BOUND_CYCLES * slower_ps();
+    endfunction
+
+    // The same bound as the fe_clk edges that sample TREADY see it
+    function longint ready_bound_ps();
+      return flush_bound_ps() + longint'(vif.fe_ps);
+    endfunction
+
     // Start-up: agents running, both resets applied from time 0 and released
     task start();
       launch();
@@ -385,7 +395,7 @@ package rdo_tb_env_pkg;
 
     task ready_back(longint release_plus_one);
       longint bound;
-      bound = FLUSH_BOUND_CYCLES * slower_ps() + longint'(vif.fe_ps);
+      bound = ready_bound_ps();
       while (!vif.result_axis_tready) begin
         @(posedge vif.fe_clk);
         if (longint'($time) - release_plus_one > bound) begin

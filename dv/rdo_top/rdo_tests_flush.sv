@@ -75,11 +75,6 @@ package rdo_tests_flush_pkg;
       return longint'(env.vif.fe_ps);
     endfunction
 
-    // Flush bound after edge G + 1 or H + 1, as the reset tests sample it at fe_clk edges
-    function longint bound_ps();
-      return FLUSH_BOUND_CYCLES * env.slower_ps() + fe_ps();
-    endfunction
-
     // The phases that a sweep does not try can move an arrival or an end by a cycle of each clock
     function longint slack_ps();
       return clk_ps() + fe_ps();
@@ -211,7 +206,7 @@ package rdo_tests_flush_pkg;
           rdo_log::check(!value[STATUS_FLUSH], $sformatf(
                          "%s: STATUS %h shows a flush before fe_rst_n was low", what, value));
         end
-        if (trace[index].edge_ps > bound_from + FLUSH_BOUND_CYCLES * env.slower_ps()) begin
+        if (trace[index].edge_ps > bound_from + env.flush_bound_ps()) begin
           rdo_log::check(!value[STATUS_FLUSH], $sformatf(
                          "%s: STATUS %h shows a flush %0d ps after the later reset ended",
                          what,
@@ -221,7 +216,7 @@ package rdo_tests_flush_pkg;
         end
       end
       rdo_log::check(
-          trace.size() > 0 && trace[trace.size()-1].edge_ps > bound_from + FLUSH_BOUND_CYCLES * env.slower_ps(),
+          trace.size() > 0 && trace[trace.size()-1].edge_ps > bound_from + env.flush_bound_ps(),
           $sformatf("%s: STATUS not read past the flush bound", what));
     endfunction
 
@@ -264,7 +259,7 @@ package rdo_tests_flush_pkg;
                      falls,
                      falls_allowed
                      ));
-      rdo_log::check(last_rise - later_ps <= bound_ps(), $sformatf(
+      rdo_log::check(last_rise - later_ps <= env.ready_bound_ps(), $sformatf(
                      "%s: result_axis_tready back %0d ps after the later reset ended",
                      what,
                      last_rise - later_ps
@@ -310,7 +305,7 @@ package rdo_tests_flush_pkg;
       repeat (urange(2, 6)) @(posedge env.vif.clk);
       pulse(cycles);
       later = edge_g + fe_ps();
-      wait_until(later + bound_ps() + 12 * clk_ps());
+      wait_until(later + env.ready_bound_ps() + 12 * clk_ps());
       stop_poll();
 
       check_trace(edge_f, later, what);
@@ -427,7 +422,7 @@ package rdo_tests_flush_pkg;
       start_poll(edge_h + clk_ps());
       while (!pulse_done) @(posedge env.vif.fe_clk);
       later = edge_g + fe_ps() > edge_h + clk_ps() ? edge_g + fe_ps() : edge_h + clk_ps();
-      wait_until(later + bound_ps() + 12 * clk_ps());
+      wait_until(later + env.ready_bound_ps() + 12 * clk_ps());
       stop_poll();
 
       // Checks that hold at every offset
@@ -481,7 +476,7 @@ package rdo_tests_flush_pkg;
       repeats = arg("repeats", 2);
       // Up to the flush bound of the Reset table and a few edges past it, so that some pulses come
       // after the core's flush whatever its length
-      to = arg("to", int'((FLUSH_BOUND_CYCLES * env.slower_ps() + fe_ps() - 1) / fe_ps()) + 4);
+      to = arg("to", int'((env.ready_bound_ps() - 1) / fe_ps()) + 4);
 
       // The pulse starts no earlier than two clk edges into the core reset
       lowest = core_cycles > 2 ? -int'((longint'(core_cycles) - 2) * clk_ps() / fe_ps()) : 0;
@@ -628,7 +623,7 @@ package rdo_tests_flush_pkg;
           repeat (gap) @(posedge env.vif.fe_clk);
           pulse(second_cycles);
           later = edge_g + fe_ps();
-          wait_until(later + bound_ps() + 12 * clk_ps());
+          wait_until(later + env.ready_bound_ps() + 12 * clk_ps());
           stop_poll();
 
           check_trace(first_f, later, what);

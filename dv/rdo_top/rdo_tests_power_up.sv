@@ -120,7 +120,7 @@ package rdo_tests_power_up_pkg;
         end
         past_bound = fe_plus_one != 0 &&
             setup_time - (fe_plus_one > core_plus_one ? fe_plus_one : core_plus_one) >
-            FLUSH_BOUND_CYCLES * env.slower_ps();
+            env.flush_bound_ps();
         if (past_bound) begin
           rdo_log::check(!status[STATUS_FLUSH], $sformatf(
                          "STATUS %h shows a flush past the bound of the power-up flush", status));
@@ -212,7 +212,7 @@ package rdo_tests_power_up_pkg;
       rdo_log::check(flush_reads > 0, "STATUS never showed the power-up flush");
       rdo_log::check(ready_rose, "result_axis_tready never rose after power-up");
       rdo_log::check(
-          ready_rise_time - later <= FLUSH_BOUND_CYCLES * env.slower_ps() + longint'(env.vif.fe_ps), $sformatf(
+          ready_rise_time - later <= env.ready_bound_ps(), $sformatf(
           "result_axis_tready rose %0t after the later reset ended", ready_rise_time - later));
       env.worst_ready_back_ps = ready_rise_time - later;
       env.apb.expect_read(REG_FLAGS, 32'h0, "FLAGS after power-up");
@@ -277,7 +277,7 @@ package rdo_tests_power_up_pkg;
     endtask
 
     task wait_flush_bound(longint from);
-      while (longint'($time) - from <= FLUSH_BOUND_CYCLES * env.slower_ps()) @(posedge env.vif.clk);
+      while (longint'($time) - from <= env.flush_bound_ps()) @(posedge env.vif.clk);
     endtask
 
     virtual task run();
