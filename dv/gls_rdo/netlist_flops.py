@@ -17,6 +17,11 @@ def reference(name):
     return name + " " if name.startswith("\\") else name
 
 
+def scope(path):
+    """The bench's hierarchical reference to an instance below the netlist's top."""
+    return ".".join(reference(part) for part in ["dut"] + path)
+
+
 def label(path):
     text = ".".join(part[1:] if part.startswith("\\") else part for part in path)
     return text.replace("\\", "\\\\").replace('"', '\\"')
@@ -74,13 +79,11 @@ def main():
         handle.write(f"localparam integer SRAM_MACROS = {len(srams)};\n\n")
         handle.write("task automatic annotate_flops(input string folder);\n  begin\n")
         for master, path in flops:
-            scope = ".".join(reference(part) for part in ["dut"] + path)
-            handle.write(f'    $sdf_annotate({{folder, "/flop_delay_{master}.sdf"}}, {scope});\n')
+            handle.write(f'    $sdf_annotate({{folder, "/flop_delay_{master}.sdf"}}, {scope(path)});\n')
         handle.write("  end\nendtask\n\n")
         for master, path in flops:
-            scope = ".".join(reference(part) for part in ["dut"] + path)
             for pin in cells[master][0]:
-                handle.write(f"always @({scope}.{pin}) if ($realtime == rise_time) "
+                handle.write(f"always @({scope(path)}.{pin}) if ($realtime == rise_time) "
                              f'early_output("{label(path)}.{pin}");\n')
 
     # Unknown flops by unit, with every name in a file
@@ -92,9 +95,8 @@ def main():
         handle.write("    file = $fopen(file_name, \"w\");\n    total = 0;\n")
         handle.write(f"    for (int unit = 0; unit < {len(units)}; unit++) count[unit] = 0;\n")
         for master, path in flops:
-            scope = ".".join(reference(part) for part in ["dut"] + path)
             unit = units.index(path[0] if len(path) > 1 else "(top)")
-            handle.write(f"    if ((^{scope}.{cells[master][0][0]}) === 1'bx) begin\n")
+            handle.write(f"    if ((^{scope(path)}.{cells[master][0][0]}) === 1'bx) begin\n")
             handle.write(f'      $fdisplay(file, "{label(path)}");\n')
             handle.write(f"      count[{unit}]++;\n    end\n")
         handle.write(f"    for (int unit = 0; unit < {len(units)}; unit++) total += count[unit];\n")
