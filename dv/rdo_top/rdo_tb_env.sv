@@ -74,6 +74,11 @@ package rdo_tb_env_pkg;
       return flush_bound_ps() + longint'(vif.fe_ps);
     endfunction
 
+    // Waits for the first clk edge past the flush bound after the given time
+    task wait_flush_bound(longint from);
+      while (longint'($time) - from <= flush_bound_ps()) @(posedge vif.clk);
+    endtask
+
     // Start-up: agents running, both resets applied from time 0 and released
     task start();
       launch();

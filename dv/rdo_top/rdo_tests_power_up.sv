@@ -276,10 +276,6 @@ package rdo_tests_power_up_pkg;
       env.resets_fe++;
     endtask
 
-    task wait_flush_bound(longint from);
-      while (longint'($time) - from <= env.flush_bound_ps()) @(posedge env.vif.clk);
-    endtask
-
     virtual task run();
       bit with_core;
       int offsets;
@@ -326,7 +322,7 @@ package rdo_tests_power_up_pkg;
             join_none
             env.core_reset(core_cycles);
             done = longint'($time);
-            wait_flush_bound(done);
+            env.wait_flush_bound(done);
             env.apb.expect_read(REG_STATUS, 32'h0, "STATUS after the flush and the core reset");
             env.apb.expect_read(REG_FLAGS, 32'h0, "FLAGS after the flush and the core reset");
             env.apb.expect_read(REG_FRAMING_ERRS, 32'h0,
@@ -339,7 +335,7 @@ package rdo_tests_power_up_pkg;
             @(posedge env.vif.fe_clk);
             done = longint'($time);
             env.ready_back(done);
-            wait_flush_bound(done);
+            env.wait_flush_bound(done);
             env.apb.read(REG_STATUS, status);
             rdo_log::check(!status[STATUS_FLUSH], $sformatf(
                            "STATUS %h shows a flush past its bound", status));

@@ -391,7 +391,7 @@ package rdo_tests_reset_pkg;
       env.power_up_fe();
       release_plus_one = longint'($time);
       env.ready_back(release_plus_one);
-      while (longint'($time) - release_plus_one <= env.flush_bound_ps()) @(posedge env.vif.clk);
+      env.wait_flush_bound(release_plus_one);
       env.apb.read(REG_STATUS, status);
       rdo_log::check(status[STATUS_FLUSH] == 1'b0, $sformatf(
                      "STATUS %h shows a flush past its bound after fe_rst_n was released", status));
